@@ -29,3 +29,24 @@ bind pb_skid pb_skid_chk #(
     .out_ready(out_ready),
     .out_data (out_data)
 );
+
+bind pb_neuron_lane pb_neuron_lane_chk u_pb_neuron_lane_chk (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .bank_lane_charge_valid(bank_lane_charge_valid),
+    .lane_egress_valid     (lane_egress_valid),
+    .lane_egress_index     (lane_egress_index),
+    .lane_seq_done         (lane_seq_done),
+    .tport_nstate_req      (tport_nstate_req),
+    .tport_nstate_we       (tport_nstate_we),
+    .tport_nstate_addr     (tport_nstate_addr),
+    .tport_nstate_wdata    (tport_nstate_wdata),
+    .nstate_tport_gnt      (nstate_tport_gnt),
+    .nstate_tport_rvalid   (nstate_tport_rvalid),
+    .lane_busy_q           (lane_busy_q),
+    .lane_start            (lane_start),
+    .lane_read             (lane_read),
+    .lane_write            (lane_write),
+    .valid_s0              (valid_s0),
+    .charge_pop            (charge_pop)
+);
