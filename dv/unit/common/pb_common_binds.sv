@@ -1,0 +1,31 @@
+// ============================================================================
+// pb_common_binds.sv : checker binds for the common unit test
+// ============================================================================
+
+bind pb_fifo pb_fifo_chk #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_pb_fifo_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .push     (push),
+    .push_data(push_data),
+    .full     (full),
+    .pop      (pop),
+    .pop_data (pop_data),
+    .empty    (empty),
+    .count    (count)
+);
+
+bind pb_skid pb_skid_chk #(
+    .WIDTH(WIDTH)
+) u_pb_skid_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .in_data  (in_data),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .out_data (out_data)
+);
