@@ -50,3 +50,57 @@ bind pb_neuron_lane pb_neuron_lane_chk u_pb_neuron_lane_chk (
     .valid_s0              (valid_s0),
     .charge_pop            (charge_pop)
 );
+
+bind pb_spike_egress pb_spike_egress_chk #(
+    .MapCountW(MapCountW)
+) u_pb_spike_egress_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .lane_egress_valid(lane_egress_valid),
+    .lane_egress_spike(lane_egress_spike),
+    .lane_egress_index(lane_egress_index),
+    .seq_egress_start (seq_egress_start),
+    .seq_egress_step  (seq_egress_step),
+    .egress_seq_done  (egress_seq_done),
+    .egress_regs_spike(egress_regs_spike),
+    .m_axis_spk_tvalid(m_axis_spk_tvalid),
+    .m_axis_spk_tready(m_axis_spk_tready),
+    .m_axis_spk_tdata (m_axis_spk_tdata),
+    .armed_q          (armed_q),
+    .fill_q           (fill_q),
+    .scan_word_q      (scan_word_q)
+);
+
+bind pb_ingress pb_ingress_chk u_pb_ingress_chk (
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .s_axis_evt_tvalid         (s_axis_evt_tvalid),
+    .s_axis_evt_tready         (s_axis_evt_tready),
+    .s_axis_evt_tdata          (s_axis_evt_tdata),
+    .seq_ingress_step          (seq_ingress_step),
+    .seq_ingress_drain_done    (seq_ingress_drain_done),
+    .seq_ingress_step_change   (seq_ingress_step_change),
+    .seq_ingress_dispatch_en   (seq_ingress_dispatch_en),
+    .ingress_seq_accept        (ingress_seq_accept),
+    .ingress_seq_accept_epoch  (ingress_seq_accept_epoch),
+    .ingress_seq_lookup        (ingress_seq_lookup),
+    .ingress_seq_lookup_epoch  (ingress_seq_lookup_epoch),
+    .ingress_seq_lookup_length (ingress_seq_lookup_length),
+    .ingress_regs_accepted     (ingress_regs_accepted),
+    .ingress_regs_late         (ingress_regs_late),
+    .ingress_regs_out_of_window(ingress_regs_out_of_window),
+    .ingress_fetch_desc_valid  (ingress_fetch_desc_valid),
+    .fetch_ingress_desc_ready  (fetch_ingress_desc_ready),
+    .ingress_fetch_desc        (ingress_fetch_desc),
+    .tport_axon_req            (tport_axon_req),
+    .tport_axon_we             (tport_axon_we),
+    .tport_axon_addr           (tport_axon_addr),
+    .tport_axon_wdata          (tport_axon_wdata),
+    .axon_tport_gnt            (axon_tport_gnt),
+    .axon_tport_rvalid         (axon_tport_rvalid),
+    .queue_full                (queue_full),
+    .dispatch_s0               (dispatch_s0),
+    .lookup_valid_s1           (lookup_valid_s1),
+    .lookup_epoch_s1           (lookup_tag_s1[0]),
+    .desc_push_s1              (desc_push_s1)
+);

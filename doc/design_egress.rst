@@ -1,0 +1,62 @@
+Spike egress
+============
+
+The egress (``pb_spike_egress``) collects the spike flags of one phase in a
+2,048-bit map and sends the set bits in ascending neuron order on the
+AXI4-Stream master, one beat a cycle. The scan follows the lanes through the map
+while the phase is still running, so a phase with few spikes finishes its
+egress a few cycles after the last lane result.
+
+Spike map
+---------
+
+The map is held in flops as 32 words of 64 bits, and neuron ``n`` is bit
+``n mod 64`` of word ``n / 64``. In each cycle that the lanes report, local
+index ``i`` and the four spike flags are written to bits ``4 (i mod 16)`` to
+``4 (i mod 16) + 3`` of word ``i / 16``. Every bit is written in every phase
+before it is read, so the map is never cleared. A word is complete once its
+last group of four (``i mod 16 = 15``) has been written, and the fill pointer
+then moves past it. Only ``lane_egress_valid[0]`` and the index of lane 0 are
+used, because the lanes run in lockstep. The checker asserts the lockstep.
+
+Scan
+----
+
+The scan register holds the unsent bits of one map word. In each cycle the
+lowest set bit is isolated as ``x & -x``, encoded by six OR trees into the bit
+number, and pushed to the output buffer as neuron ``64 w + bit``. The bit is
+then removed with an exclusive OR. The next complete word is loaded in the same
+cycle that the last bit of the current word leaves, so word boundaries cost no
+cycle. A word without spikes takes one cycle. The scan never passes the fill
+pointer.
+
+The loop from the scan register back to itself contains one 64-bit negation, a
+64-bit zero detector and the load multiplexer. The word select from the map is
+a 32-to-1 multiplexer in parallel with it. Both fit well within one cycle.
+
+Output stream
+-------------
+
+The output buffer is a two-entry skid buffer (``pb_skid``) with registered
+valid, data and ready, so ``m_axis_spk_tvalid`` and ``m_axis_spk_tdata`` come
+straight from flops. The beat carries the neuron number, zero in the reserved
+bits, and the step number captured from ``seq_egress_step`` at
+``seq_egress_start``. ``egress_regs_spike`` pulses for every beat accepted.
+While ``m_axis_spk_tready`` is low, the buffer fills and the scan holds its
+position.
+
+Completion
+----------
+
+``seq_egress_start`` arms the egress and resets the fill pointer and the scan.
+``egress_seq_done`` is a one-cycle pulse in the cycle after all of these hold:
+every map word has been scanned, the scan register is empty, and the output
+buffer holds no beat. The egress is then disarmed. A phase without spikes
+completes three cycles after the last lane result, and a phase in which every
+neuron fires needs about 2,070 cycles from the first lane result when the
+receiver is always ready.
+
+The checker keeps a shadow copy of the spikes not yet sent. It asserts that
+each beat accepted is one of them, that the beats of a phase ascend, that the
+shadow is empty at ``egress_seq_done``, and that the stream holds its data while
+valid is high and ready is low.
