@@ -250,6 +250,8 @@ class PbModel:
         self.ring = np.zeros((NUM_SLOTS, NUM_NEURONS), dtype=np.int64)
         self.held = np.zeros(NUM_NEURONS, dtype=np.int64)
         self.spikes = []
+        self.saturations = {}
+        self.last_step = {}
 
     # ------------------------------------------------------------------------
     # Tables
@@ -331,10 +333,16 @@ class PbModel:
         assert 0 <= offset <= NUM_SLOTS, "contribution outside the window"
         neuron = contribution.neuron
         if offset == NUM_SLOTS:
-            self.held[neuron] = sat16(int(self.held[neuron]) + contribution.weight)
+            total = int(self.held[neuron]) + contribution.weight
+            self.held[neuron] = sat16(total)
         else:
             slot = contribution.due % NUM_SLOTS
-            self.ring[slot, neuron] = sat16(int(self.ring[slot, neuron]) + contribution.weight)
+            total = int(self.ring[slot, neuron]) + contribution.weight
+            self.ring[slot, neuron] = sat16(total)
+        if total > CHARGE_MAX:
+            self.saturations["charge_saturates_high"] = True
+        elif total < CHARGE_MIN:
+            self.saturations["charge_saturates_low"] = True
         self.counter_add("retired")
 
     # ------------------------------------------------------------------------
@@ -352,6 +360,13 @@ class PbModel:
         membrane, refractory, spike = neuron_update_vector(
             self.membrane, self.refractory, charge, decay, threshold, mode, period
         )
+        leaked = (self.membrane * decay + 2048) >> 12
+        raw = leaked + charge
+        self.last_step = {
+            "refractory_crossings": int(np.count_nonzero((self.refractory > 0) & (np.clip(raw, MEMBRANE_MIN, MEMBRANE_MAX) >= threshold))),
+            "membrane_saturates_high": int(np.count_nonzero(raw > MEMBRANE_MAX)),
+            "membrane_saturates_low": int(np.count_nonzero(raw < MEMBRANE_MIN)),
+        }
         self.membrane = membrane
         self.refractory = refractory
 

@@ -1,0 +1,399 @@
+# ============================================================================
+# test_step.py : top-level timestep and neuron phase tests
+# ============================================================================
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+import dv.model.pb_model as pm
+from dv.model.pb_model import Profile
+from dv.tb.coverage import cover_error, cover_traffic
+from dv.tb.env import PbEnv, wait_cycles
+from dv.tb.measure import phase_rate
+from dv.tb.stimulus import SynapseSpace, hot_entries, out_of_window_tag, random_entries, tag_offset
+
+ALL = range(pm.NUM_NEURONS)
+QUIET = Profile(0, pm.MEMBRANE_MAX, 0, 0)
+TRANSPARENT = Profile(0, pm.MEMBRANE_MAX, 0, 0)
+
+
+def random_profiles(rng):
+    profiles = {}
+    for index in range(pm.NUM_PROFILES):
+        profiles[index] = Profile(
+            decay=rng.randint(3000, 4095),
+            threshold=rng.randint(20, 600),
+            mode=rng.randint(0, 1),
+            refractory=rng.choice((0, 0, 1, 2, 3, 7)),
+        )
+    profiles[15] = Profile(4095, -100, 1, 1)
+    return profiles
+
+
+def random_states(rng, neurons=ALL):
+    return {n: (rng.randint(-500, 500), rng.choice((0, 0, 0, 1, 2)), rng.randrange(16)) for n in neurons}
+
+
+async def step_with_traffic(env, events_during=(), start_after=(0, 40)):
+    """Finish sending, run one handshake and offer events while it runs."""
+    await env.wait_events_sent()
+    handshake = cocotb.start_soon(env.barrier.step())
+    if events_during:
+        await wait_cycles(env, env.random.randint(*start_after))
+        env.send_events(events_during)
+    await handshake
+
+
+async def start_with_neurons(env, profiles, states=None):
+    await env.start(profiles=profiles)
+    await env.load_neurons(states if states is not None else random_states(env.random))
+
+
+# ============================================================================
+# Random multi-step runs
+# ============================================================================
+async def random_run(dut, steps, stall):
+    env = PbEnv(dut)
+    rng = env.random
+    await start_with_neurons(env, random_profiles(rng))
+    await env.write_step(rng.choice((0, 0xFFFB, rng.randrange(1 << 16))))
+    if stall:
+        env.backpressure(events=0.3, spikes=0.4, axi=0.3, apb=0.3)
+    env.barrier.set_timing(rise=(0, 40), drop=(0, 12))
+
+    space = SynapseSpace(rng, start=rng.randrange(30000))
+    lists = {axon: (space.take(length), random_entries(rng, length, weights=(-60, 127)))
+             for axon, length in enumerate(rng.choice((1, 4, 9, 24, 48, 64)) for _ in range(48))}
+    await env.load_lists(lists)
+
+    for _ in range(steps):
+        step = env.model.step
+        before = []
+        for _ in range(rng.randint(5, 40)):
+            kind = rng.random()
+            tag = tag_offset(step, -1) if kind < 0.45 else step if kind < 0.9 else out_of_window_tag(rng, step)
+            before.append((rng.randrange(48), tag))
+        during = [(rng.randrange(48), rng.choice((step, step, step, out_of_window_tag(rng, step))))
+                  for _ in range(rng.randint(0, 30))]
+        env.send_events(before)
+        await step_with_traffic(env, during, start_after=(0, 600))
+
+    await env.check_all(neurons=ALL, ring_neurons=ALL)
+    env.log.info("steps (step, spikes, cycles): %s", env.step_log)
+    await env.finish()
+
+
+@cocotb.test()
+async def step_random_run(dut):
+    await random_run(dut, steps=10, stall=False)
+
+
+@cocotb.test()
+async def step_random_run_stalled(dut):
+    await random_run(dut, steps=8, stall=True)
+
+
+# ============================================================================
+# Delay 16 onto the slot being cleared, and tag N in mid-phase
+# ============================================================================
+@cocotb.test()
+async def step_delay16_wrap(dut):
+    env = PbEnv(dut)
+    rng = env.random
+    await start_with_neurons(env, {p: TRANSPARENT for p in range(16)}, {n: (0, 0, 0) for n in ALL})
+    await env.write_step(0x7FF3)
+    env.backpressure(events=0.2, spikes=0.2, axi=0.2)
+    space = SynapseSpace(rng, start=100)
+
+    # All delay 16: random targets, and one hot neuron in every list
+    lists = {}
+    for axon in range(24):
+        entries = random_entries(rng, 64, delays=(16,))
+        first = rng.randrange(7)
+        entries[first::7] = hot_entries(rng, len(entries[first::7]), 2047, (16,))
+        lists[axon] = (space.take(len(entries)), entries)
+    lists[30] = (space.take(256), hot_entries(rng, 256, 2047, (16,)))
+    lists[31] = (space.take(32), random_entries(rng, 32, delays=(1, 2, 15)))
+    await env.load_lists(lists)
+
+    for round_index in range(3):
+        step = env.model.step
+        env.send_events([(axon, step) for axon in rng.sample(range(24), 8)] + [(30, step)])
+        during = [(axon, step) for axon in rng.sample(range(24), 12)] + [(30, step), (31, step)]
+        await step_with_traffic(env, during, start_after=(20, 300))
+        await env.check_all(neurons=[], ring_neurons=ALL)
+
+    # Sixteen more steps bring the held charge through the neurons
+    for _ in range(16):
+        await step_with_traffic(env)
+    await env.check_all(neurons=ALL, ring_neurons=ALL)
+    await env.finish()
+
+
+@cocotb.test()
+async def step_tag_n_mid_phase(dut):
+    env = PbEnv(dut)
+    rng = env.random
+    await start_with_neurons(env, {p: TRANSPARENT for p in range(16)}, {n: (0, 0, 0) for n in ALL})
+    space = SynapseSpace(rng, start=5000)
+    lists = {axon: (space.take(48), random_entries(rng, 48, delays=(1, 1, 2, 8, 16))) for axon in range(16)}
+    await env.load_lists(lists)
+    env.barrier.set_timing(rise=(0, 5), drop=(0, 5))
+
+    for _ in range(6):
+        step = env.model.step
+        during = [(rng.randrange(16), step) for _ in range(24)]
+        await step_with_traffic(env, during, start_after=(0, 500))
+    await env.check_all(neurons=ALL, ring_neurons=ALL)
+    await env.finish()
+
+
+# ============================================================================
+# Events tagged N+1 with delay 16 after step N and during the next drain
+# ============================================================================
+@cocotb.test()
+async def step_next_tag_delay16(dut):
+    env = PbEnv(dut)
+    rng = env.random
+    await start_with_neurons(env, {p: TRANSPARENT for p in range(16)}, {n: (0, 0, 0) for n in ALL})
+    space = SynapseSpace(rng, start=777)
+    targets = range(0, 2048, 5)
+    lists = {
+        0: (space.take(200), random_entries(rng, 200, delays=(16,), neurons=targets)),
+        1: (space.take(200), random_entries(rng, 200, delays=(16,), neurons=targets)),
+        2: (space.take(1000), random_entries(rng, 1000, delays=(1, 2), neurons=targets)),
+    }
+    await env.load_lists(lists)
+
+    for _ in range(3):
+        # Between step_done of N and the request of N+1
+        await step_with_traffic(env)
+        step = env.model.step
+        env.send_events([(0, step)])
+        await env.wait_idle()
+
+        # A long tag N-1 list keeps the drain of the next step busy
+        env.send_events([(2, step - 1), (2, step - 1)])
+        await env.wait_events_sent()
+        handshake = cocotb.start_soon(env.barrier.step())
+        await RisingEdge(dut.clk)
+        env.send_events([(1, step), (0, step)])
+        await handshake
+        await env.check_all(neurons=ALL, ring_neurons=ALL)
+    await env.finish()
+
+
+# ============================================================================
+# Threshold crossed during refractory time
+# ============================================================================
+@cocotb.test()
+async def step_refractory(dut):
+    env = PbEnv(dut)
+    rng = env.random
+    profiles = {p: QUIET for p in range(16)}
+    for index, period in enumerate((0, 1, 2, 3, 5, 9)):
+        profiles[index + 1] = Profile(4095, 1000, index % 2, period)
+    states = {n: (0, 0, 0) for n in ALL}
+    for neuron in range(64):
+        states[neuron] = (rng.randint(0, 1500), rng.randint(0, 4), 1 + neuron % 6)
+    await start_with_neurons(env, profiles, states)
+
+    # Neurons 0 to 63 get about 300 per step, delay 1 from tag N-1
+    space = SynapseSpace(rng, start=40000)
+    entries = [(n, 1, rng.randint(100, 127)) for n in range(64) for _ in range(3)]
+    await env.load_lists({0: (space.take(len(entries)), entries)})
+    for _ in range(14):
+        env.send_events([(0, env.model.step - 1)])
+        await step_with_traffic(env)
+    await env.check_all(neurons=range(64), ring_neurons=range(64))
+    await env.finish()
+
+
+# ============================================================================
+# Membrane saturation
+# ============================================================================
+@cocotb.test()
+async def step_membrane_saturation(dut):
+    env = PbEnv(dut)
+    rng = env.random
+    profiles = {p: QUIET for p in range(16)}
+    profiles[1] = Profile(4095, pm.MEMBRANE_MAX, 0, 0)
+    profiles[2] = Profile(4095, pm.MEMBRANE_MAX, 0, 255)
+    profiles[3] = Profile(4095, pm.MEMBRANE_MIN, 1, 0)
+    profiles[4] = Profile(4095, -8000000, 1, 0)
+    states = {n: (0, 0, 0) for n in ALL}
+
+    # Upper rail: firing at T = MAX, and held there by a long refractory time
+    for neuron in range(0, 16):
+        states[neuron] = (pm.MEMBRANE_MAX - rng.randint(0, 400), 0, 1)
+    for neuron in range(16, 32):
+        states[neuron] = (pm.MEMBRANE_MAX - rng.randint(0, 400), 200, 2)
+
+    # Lower rail, and u - T past the upper rail in reset mode 1
+    for neuron in range(32, 64):
+        states[neuron] = (pm.MEMBRANE_MIN + rng.randint(0, 400), 0, 1)
+    for neuron in range(64, 96):
+        states[neuron] = (rng.randint(-100, 3000), 0, 3 + neuron % 2)
+    await start_with_neurons(env, profiles, states)
+
+    space = SynapseSpace(rng, start=50000)
+    up = [(n, 1, 127) for n in list(range(0, 32)) + list(range(64, 96)) for _ in range(4)]
+    down = [(n, 1, -128) for n in range(32, 64) for _ in range(4)]
+    rail = [(n, 1, 127) for n in (16, 17) for _ in range(260)]
+    await env.load_lists({0: (space.take(len(up)), up), 1: (space.take(len(down)), down), 2: (space.take(520), rail)})
+    for _ in range(4):
+        env.send_events([(0, env.model.step - 1), (1, env.model.step - 1), (2, env.model.step - 1)])
+        await step_with_traffic(env)
+    await env.check_all(neurons=range(96), ring_neurons=range(96))
+    await env.finish()
+
+
+# ============================================================================
+# Quiet steps and steps with spikes under egress backpressure
+# ============================================================================
+@cocotb.test()
+async def step_quiet_and_busy_egress(dut):
+    env = PbEnv(dut)
+    rng = env.random
+    profiles = {p: QUIET for p in range(16)}
+    profiles[1] = Profile(0, pm.MEMBRANE_MIN, 0, 0)
+    profiles[2] = Profile(4095, 50, 0, 1)
+    states = {n: (0, 0, 0) for n in ALL}
+    await start_with_neurons(env, profiles, states)
+
+    # Quiet step first, then alternate quiet, busy and every-neuron steps
+    await step_with_traffic(env)
+    env.backpressure(spikes=0.5)
+    env.barrier.set_timing(rise=(0, 20), drop=(0, 20))
+    space = SynapseSpace(rng, start=60000)
+    kick = [(n, 1, 100) for n in rng.sample(range(2048), 300)]
+    await env.load_lists({0: (space.take(len(kick)), kick)})
+    for pattern in ("quiet", "some", "quiet", "all", "some", "quiet"):
+        if pattern == "all":
+            await env.load_neurons({n: (0, 0, 1) for n in ALL})
+        elif pattern == "some":
+            await env.load_neurons({n: (0, 0, 2) for n in ALL})
+            env.send_events([(0, env.model.step - 1)])
+        else:
+            await env.load_neurons({n: (0, 0, 0) for n in ALL})
+        await step_with_traffic(env)
+    await env.check_all(neurons=ALL, ring_neurons=ALL)
+    await env.finish()
+
+
+# ============================================================================
+# Long ring read burst during a phase
+# ============================================================================
+@cocotb.test()
+async def step_ring_read_in_phase(dut):
+    env = PbEnv(dut)
+    rng = env.random
+    await start_with_neurons(env, {p: TRANSPARENT for p in range(16)}, {n: (0, 0, 0) for n in ALL})
+    space = SynapseSpace(rng, start=10)
+    step = 0x0400
+    await env.write_step(step)
+
+    # Slot N+9 gets its charge before the phase and none during it
+    static = random_entries(rng, 256, delays=(9,))
+    moving = [random_entries(rng, 200, delays=(1, 2, 3, 4, 5, 6, 7, 8, 10, 11, 12, 13, 14, 15, 16)) for _ in range(8)]
+    lists = {100: (space.take(256), static)}
+    lists.update({axon: (space.take(200), entries) for axon, entries in enumerate(moving)})
+    await env.load_lists(lists)
+    env.send_events([(100, step)] * 3)
+    await env.wait_idle()
+    static_slot = (step + 9) % 16
+
+    await env.enable(False)
+    env.send_events([(rng.randrange(8), step) for _ in range(64)])
+    await wait_cycles(env, 40)
+    await env.enable(True)
+    await wait_cycles(env, 200)
+    handshake = cocotb.start_soon(env.barrier.step())
+    await env.wait_status("PHASE")
+
+    # 256 beats of 8 bytes cover neurons 0 to 1023 of the static slot
+    address = pm.RING_BASE + 2 * pm.NUM_NEURONS * static_slot
+    cover_traffic("ring_read_in_phase")
+    burst_start = env.cycle
+    burst = cocotb.start_soon(env.axi_read(address, 2048))
+    rate = await phase_rate(env)
+    data = await burst
+    burst_cycles = env.cycle - burst_start
+    await handshake
+
+    for neuron in range(1024):
+        value = pm.to_signed(int.from_bytes(data[2 * neuron : 2 * neuron + 2], "little"), 16)
+        expected = env.model.ring_value(static_slot, neuron)
+        env.check(value == expected, f"ring read in phase, neuron {neuron}: {value}, model {expected}")
+    env.log.info("ring burst %d cycles, %.2f contributions per cycle over the phase", burst_cycles, rate.value)
+
+    # One access in eight cycles at each bank bounds the burst
+    env.check(burst_cycles <= 8 * 256 + 200, f"ring burst of 256 beats took {burst_cycles} cycles")
+    env.check(rate.value >= 2.0, f"accumulation during the phase and the ring burst {rate.value:.2f} per cycle")
+    await env.check_all(neurons=ALL, ring_neurons=ALL)
+    await env.finish()
+
+
+# ============================================================================
+# Handshake misuse, STEP writes and late events by the drain rule
+# ============================================================================
+@cocotb.test()
+async def step_protocol_and_step_writes(dut):
+    env = PbEnv(dut)
+    rng = env.random
+    await start_with_neurons(env, {p: TRANSPARENT for p in range(16)}, {n: (0, 0, 0) for n in ALL})
+    space = SynapseSpace(rng, start=33000)
+    lists = {axon: (space.take(16), random_entries(rng, 16, delays=(1, 2))) for axon in range(4)}
+    await env.load_lists(lists)
+
+    # STEP write while idle moves the window
+    await env.write_step(0x2000)
+    env.send_events([(0, 0x1FFF), (1, 0x2000), (2, 0x2001)])
+    await step_with_traffic(env)
+
+    # STEP write while a step is in progress is ignored
+    await env.wait_events_sent()
+    env.barrier.set_timing(drop=(20, 20))
+    handshake = cocotb.start_soon(env.barrier.step())
+    while not int(dut.step_done.value):
+        await RisingEdge(dut.clk)
+    await env.write_step(0x5555, stepping=True)
+    await handshake
+    env.barrier.set_timing()
+    await env.check_reg("STEP")
+    await env.check_reg("ERROR")
+
+    # Tag N-1 after the drain has completed is late
+    step = env.model.step
+    handshake = cocotb.start_soon(env.barrier.step())
+    await env.wait_status("PHASE")
+    env.mark_drain_done()
+    env.send_events([(3, step - 1)])
+    await env.wait_events_sent()
+    await handshake
+    await env.check_reg("CNT_LATE")
+
+    # Early drop, then early drop with a rise while step_done is high
+    await env.barrier.step_early_drop(hold_cycles=3)
+    await env.check_reg("ERROR")
+    await env.barrier.step_rise_while_done(hold_cycles=2)
+    await step_with_traffic(env)
+    assert env.steps_completed == env.barrier.requests, (
+        f"{env.steps_completed} steps completed for {env.barrier.requests} requests"
+    )
+
+    # Profile written during a phase commits after it
+    handshake = cocotb.start_soon(env.barrier.step())
+    await env.wait_status("PHASE")
+    await env.write_profile(0, Profile(4095, 5, 0, 0), in_phase=True)
+    await handshake
+    await step_with_traffic(env)
+    await env.check_profiles()
+    await env.check_all(neurons=ALL, ring_neurons=range(64))
+
+    # Unmapped register
+    value = await env.read_offset(0x03C, error=True)
+    env.check(value == 0, f"unmapped read returned {value:#x}")
+    await env.write_offset(0xFFC, 1, error=True)
+    cover_error("apb_unmapped")
+    await env.finish()
