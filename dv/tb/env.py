@@ -2,6 +2,7 @@
 # env.py : pb_core testbench, drivers, monitor and scoreboard
 # ============================================================================
 
+import logging
 import random
 
 import cocotb
@@ -102,6 +103,10 @@ class PbEnv:
         self.apb = ApbMaster(ApbBus.from_prefix(dut, "s_apb"), dut.clk, seednum=self.seed)
         self.apb.return_int = True
         self.apb_gaps = 0.0
+
+        # The drivers log every transfer at INFO, which slows long runs
+        for driver_log in (self.events.log, self.spikes.log, self.axi.write_if.log, self.axi.read_if.log, self.apb.log):
+            driver_log.setLevel(logging.WARNING)
         self.barrier = Barrier(self)
 
         cocotb.start_soon(self._monitor())
@@ -145,15 +150,16 @@ class PbEnv:
             await self.wait_sweep()
 
     async def wait_sweep(self):
+        """Poll STATUS.SWEEP_BUSY, which must be set at the first read."""
         sweep = self.regs.field("STATUS", "SWEEP_BUSY")
         start = self.cycle
-        while True:
-            status = await self.read_reg("STATUS")
-            if not status & sweep:
-                return
+        status = await self.read_reg("STATUS")
+        self.check(status & sweep, f"STATUS {status:#x} shows no sweep right after it started")
+        while status & sweep:
             if self.cycle - start > SWEEP_LIMIT_CYCLES:
                 self.fail(f"ring sweep still busy after {self.cycle - start} cycles")
                 return
+            status = await self.read_reg("STATUS")
 
     def backpressure(self, events=0.0, spikes=0.0, axi=0.0, apb=0.0):
         """Random stalls on every port, drawn from the env seed."""

@@ -4,9 +4,10 @@
 
 import cocotb
 from cocotb.triggers import RisingEdge
+from cocotbext.axi import AxiResp
 
 import dv.model.pb_model as pm
-from dv.tb.coverage import cover_traffic
+from dv.tb.coverage import cover_error, cover_traffic
 from dv.tb.env import PbEnv, wait_cycles
 from dv.tb.stimulus import SynapseSpace, hot_entries, out_of_window_tag, random_entries, tag_offset
 
@@ -50,6 +51,9 @@ async def accum_random_window(dut):
         events = [(env.random.choice(axons), random_tag(env, step)) for _ in range(250)]
         env.send_events(events)
         await env.check_all(ring_neurons=POOL, neurons=[])
+
+    await env.write_ctrl(True, counter_clear=True)
+    await env.check_counters()
 
     env.log.info("event outcomes %s", env.outcomes)
     assert env.outcomes[pm.LATE] and env.outcomes[pm.OUT_OF_WINDOW] and env.outcomes[pm.ACCEPTED]
@@ -97,6 +101,22 @@ async def accum_list_shapes(dut):
     # Sticky flag clears on a write of one
     await env.clear_errors(pm.ERROR_LIST_ERROR)
     await env.check_reg("ERROR")
+
+    # Ring writes and unmapped addresses are refused without effect
+    await env.axi_write(pm.RING_BASE + 2 * (pm.NUM_NEURONS * 3 + 8), b"\x11\x22\x33\x44", expect=AxiResp.SLVERR)
+    await env.axi_write(0x04000, bytes(8), expect=AxiResp.DECERR)
+    data = await env.axi_read(0x34000, 16, expect=AxiResp.DECERR)
+    env.check(data == bytes(16), f"unmapped read returned {data.hex()}")
+    cover_error("axi_ring_write")
+    cover_error("axi_unmapped")
+    await env.check_ring(slots=[3], neurons=range(0, 16))
+
+    # Ring clear is refused while enabled, and acts once disabled and idle
+    await env.write_ctrl(True, ring_clear=True)
+    await env.check_reg("ERROR")
+    await env.write_ctrl(False, ring_clear=True)
+    await env.wait_sweep()
+    await env.check_all(ring_neurons=POOL, neurons=[])
     await env.finish()
 
 

@@ -1,0 +1,341 @@
+==========================================
+Phoebe-SNN neuron engine: verification
+==========================================
+
+.. sectnum::
+
+The top-level testbench drives ``pb_core`` through its own ports only. Every
+expected value comes from the transaction-level reference model
+``dv/model/pb_model.py``, which is written from the interface specification
+and never from the RTL. The testbench runs under cocotb 2.1 in the simulator
+of record with the bound checkers of ``rtl/chk`` compiled in, from a random
+start state of every register and memory, on a fixed seed per suite.
+
+Testbench
+=========
+
+Drivers and monitors
+--------------------
+
+Each port has one driver from cocotbext-axi or cocotbext-apb. The drivers and
+the stalls they can insert are listed below. Stalls are drawn from the seed of
+the run, so a failing run repeats exactly.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 36 40
+
+   * - Port
+     - Driver
+     - Stalls
+   * - ``s_axis_evt``
+     - AxiStreamSource
+     - ``tvalid`` gaps of 1 to 8 cycles
+   * - ``m_axis_spk``
+     - AxiStreamSink
+     - ``tready`` low for 1 to 16 cycles
+   * - ``s_axi``
+     - AxiMaster
+     - gaps on AW, W and AR, ``bready`` and ``rready`` low
+   * - ``s_apb``
+     - ApbMaster
+     - idle cycles between transfers
+   * - ``step_req``, ``step_done``
+     - barrier controller model
+     - delay before raising and before dropping ``step_req``
+
+A port monitor samples every rising edge of ``clk``. It records each accepted
+event beat and each accepted spike beat, and the rising edge of
+``step_done``. While ``rst_n`` is low it checks that no port is ready or valid,
+and in the first cycle after reset it checks that the event, AW, W and AR
+channels are ready.
+
+Register offsets and fields are read from ``include/pb_regs.h`` by parsing
+its ``#define`` lines. The testbench keeps the specification's own bit
+positions for the model, so a wrong offset or field in the header makes the
+register checks fail.
+
+Scoreboard
+----------
+
+The scoreboard feeds the model in the order seen at the ports. An accepted
+event goes to the model in the cycle it is accepted, where it is classified
+against N and expanded into its contributions. A rising edge of ``step_done``
+runs the model's neuron phase, and the spike beats received since the last
+step must equal the model's spikes for that step: the same neurons, in
+ascending order, with the step number of the phase.
+
+Neuron states and ring contents are compared bit for bit at chosen points,
+once every event has been sent and STATUS.IDLE is set. The counters, ERROR and
+STEP are compared at the same points. Reads go through the AXI4 port and
+cover every neuron between the lowest and highest one a test names, so a
+write to a wrong neuron is seen as well.
+
+Timing rules of the stimulus
+----------------------------
+
+Some outcomes depend on the cycle in which N increments or the drain
+completes, which the ports do not show. The stimulus avoids these cases, so
+that every outcome the model gives is the only one the specification allows.
+
+* Every event is sent, and the event source is idle, before ``step_req``
+  rises. Events tagged N-1 are therefore never accepted after the drain
+  unless a test says so.
+* During a step only events tagged N, or tags that stay out of the window
+  whether N has incremented or not (N+2 and beyond, N-2 and below), are sent.
+  An event tagged N that is accepted after the increment gives the same ring
+  contents as one accepted before it.
+* Events tagged N+1 are sent only after ``step_done`` has risen.
+* A test that needs the drain rule waits for STATUS.PHASE, after which an
+  event tagged N-1 is late. The phase lasts at least 512 cycles, far longer
+  than the few cycles the event needs to be accepted.
+* STEP, CTRL and profile writes are made while no event is in flight, except
+  where a test writes during a step on purpose.
+
+Barrier controller model
+------------------------
+
+The model raises ``step_req``, waits for ``step_done``, drops ``step_req``
+and checks that ``step_done`` falls within three cycles. Its delays are drawn
+per step from the ranges a test sets. Two misuses can be asked for. An early
+drop lowers ``step_req`` before ``step_done`` has risen, and the model then
+expects the step to complete with ``step_done`` high for exactly one cycle.
+A rise while done raises ``step_req`` again in the cycle ``step_done`` rises
+after an early drop, and expects a second step once ``step_done`` has
+fallen. Both set ERROR.STEP_PROTOCOL in the model.
+
+Reference model
+===============
+
+The model holds the tables, the neuron states, the 16 profiles, the ring as
+16 slots of 2,048 charges and the charge held aside for step N+16. Each
+contribution is applied as one 16-bit saturating addition, in dispatch order.
+A contribution due at N+16 is added to the held charge, which replaces slot
+``N mod 16`` when the phase of step N has read it. The neuron phase is the
+fixed-point equation of the interface specification, computed over all
+neurons in 64-bit integers.
+
+The caller supplies what the model cannot know: the acceptance order, whether
+the drain of the current step has completed, whether a step is in progress
+at a STEP write, whether a ring clear is allowed, and whether a profile write
+falls inside a phase.
+
+The self-tests run with ``python -m pytest dv/model`` outside the simulator.
+They cover every worked example of the neuron model, half-up rounding of the
+leak against exact rational arithmetic, saturation at both rails, dependence
+of saturation on dispatch order, delay 16 against N+16, the window rules, list
+errors and wrapping, profile staging and the table port regions.
+
+Tests
+=====
+
+Accumulation
+------------
+
+The accumulation tests (suite ``top_accum``) load only the lists they use,
+send events and compare the ring through the ring region between steps. They
+are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 48 24
+
+   * - Test
+     - Stimulus and checks
+     - Cover points
+   * - ``accum_random_window``
+     - 42 lists at random alignments, two of them past index 65,535, and 250
+       events per window with tags N-1, N and out of window in random order,
+       at N = 0xFFF9 and 0x1234. Stalls on every port.
+     - late, out_of_window, list_length_zero, list_wraps, list_alignment_*
+   * - ``accum_list_shapes``
+     - Lengths 1 to 9 at all four alignments, length 0, a list of 4,095
+       entries wrapping past 65,535, end-of-list bit missing, set early and
+       both. ERROR.LIST_ERROR cleared by W1C. AXI4 write to the ring
+       (SLVERR) and unmapped AXI4 accesses (DECERR).
+     - eol_missing, eol_early, list_length_max, axi_ring_write, axi_unmapped
+   * - ``accum_hot_neuron_saturation``
+     - 64 contributions to one neuron and slot, neighbours in the same and
+       the next ring word, 300 contributions of +127 and of -128 and then
+       the other sign, all twice, the second time with stalls.
+     - back_to_back_one_neuron, charge_saturates_high, charge_saturates_low
+   * - ``accum_epoch_pair_backlog``
+     - Tag N-1 delay 1 and tag N delay 16 on one neuron, one to four entries
+       each, behind 768 contributions into bank 0, then a step. The step must
+       see only the tag N-1 charge and leave the delay-16 charge in the slot.
+     - late
+   * - ``accum_reset_mid_traffic``
+     - Reset while lists are being expanded, events offered during reset
+       and in the first cycle after it, tables read back, counters and STEP
+       at their reset values, then events on the swept ring.
+     - reset_mid_traffic
+
+Steps
+-----
+
+The step tests (suite ``top_step``) load all 2,048 neuron states, because a
+phase updates every neuron, and run the barrier model. They are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 48 24
+
+   * - Test
+     - Stimulus and checks
+     - Cover points
+   * - ``step_random_run``
+     - Ten steps with random profiles and states, 48 lists over all neurons,
+       events tagged N-1, N and out of window between steps and tagged N
+       during them, random barrier timing. Spikes per step, final states and
+       the whole ring.
+     - tag_n_during_step, step_with_spikes, threshold_in_refractory
+   * - ``step_random_run_stalled``
+     - As above, eight steps, with stalls on every port.
+     - egress_backpressure
+   * - ``step_delay16_wrap``
+     - Lists of delay 16 only, random targets and a hot neuron, tagged N
+       before and during three phases, then sixteen more steps that bring the
+       held charge through the neurons.
+     - delay16_onto_cleared_slot
+   * - ``step_tag_n_mid_phase``
+     - Events tagged N with delays 1, 2, 8 and 16 offered at random points of
+       six steps.
+     - tag_n_during_step
+   * - ``step_next_tag_delay16``
+     - Events tagged N+1 with delay 16 after ``step_done`` of N, and during
+       the drain of N+1 while a long tag N list keeps it busy.
+     - delay16_onto_cleared_slot
+   * - ``step_refractory``
+     - Six refractory periods from 0 to 9 steps, about 340 of charge per step
+       on 64 neurons for fourteen steps.
+     - threshold_in_refractory
+   * - ``step_membrane_saturation``
+     - Membranes near both rails with charge towards them, firing at
+       T = MAX, a long refractory time holding a saturated membrane, and
+       ``u - T`` past the upper rail in reset mode 1.
+     - membrane_saturates_high, membrane_saturates_low
+   * - ``step_quiet_and_busy_egress``
+     - A quiet step, then quiet steps, steps with 300 spikes and a step in
+       which every neuron fires, with ``tready`` low half of the time.
+     - quiet_step, step_with_spikes, egress_backpressure
+   * - ``step_ring_read_in_phase``
+     - A 256-beat ring read of a slot that no traffic touches, issued during
+       a phase with the ingress saturated. The burst must return the model's
+       values within 8 x 256 + 200 cycles, and accumulation over the phase
+       must hold 2 per cycle.
+     - ring_read_in_phase
+   * - ``step_protocol_and_step_writes``
+     - STEP write while idle, STEP write while a step is in progress, an
+       event tagged N-1 after the drain, early drop, rise while done, a
+       profile write during a phase, an unmapped APB read and write.
+     - step_req_early_drop, step_req_while_done, step_write_while_stepping,
+       profile_commit_pending, apb_unmapped
+
+Design review findings
+----------------------
+
+The findings of the design review map to the tests below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Finding
+     - Tests
+   * - 1
+     - ``step_delay16_wrap``, ``perf_phase_delay16``
+   * - 2
+     - ``accum_epoch_pair_backlog``
+   * - 3
+     - ``step_next_tag_delay16``
+   * - 5
+     - ``step_quiet_and_busy_egress``
+   * - 6
+     - ``perf_phase_random_targets``, ``perf_phase_hot_neuron``
+   * - 7
+     - ``step_ring_read_in_phase``
+
+Performance
+===========
+
+Accumulation rates are measured as the specification states, with the
+ingress saturated and from the first contribution added to the last. The
+testbench queues the events while CTRL.ENABLE is clear, so the ingress queue
+is full when processing starts, and samples CNT_RETIRED through APB every two
+or three cycles. The window runs from the last sample before the first
+contribution to the first sample at the final count. It can only be longer
+than the true window, so a figure errs low.
+
+The phase figure is taken from CNT_RETIRED samples inside the phase, each
+followed by a STATUS read that still shows PHASE, with the ingress still
+offering events when the phase ends. PHASE_CYCLES is read after the step.
+
+Each performance test prints one line ``FIGURE name value`` per figure and
+fails below its target. The figures and targets are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Test
+     - Figure
+     - Target
+   * - ``perf_random_targets``
+     - ``accum_random_per_cycle``
+     - at least 3.2
+   * - ``perf_striped_targets``
+     - ``accum_striped_per_cycle``
+     - at least 3.9
+   * - ``perf_hot_neuron``
+     - ``accum_hot_neuron_per_cycle``, ``accum_hot_neuron_any_slot_per_cycle``
+     - at least 1
+   * - ``perf_phase_cycles_quiet``
+     - ``phase_cycles_quiet``
+     - at most 560
+   * - ``perf_phase_random_targets``
+     - ``phase_accum_random_per_cycle``, ``phase_cycles_under_traffic``
+     - at least 2, at most 560
+   * - ``perf_phase_delay16``
+     - ``phase_accum_delay16_per_cycle``
+     - at least 2
+   * - ``perf_phase_hot_neuron``
+     - ``phase_hot_neuron_per_cycle``
+     - at least 1
+
+Cover points
+============
+
+The cover points are cocotb-coverage points with one bin per case. They are
+written to ``cover_points.xml`` beside the results file of each run, and each
+test logs the bins still missing. The points are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Point
+     - Bins
+   * - ``top.corner``
+     - back-to-back hits on one neuron and due step, delay 16 tagged N during
+       a step, charge saturating at each rail, tag N during a step, threshold
+       crossed during refractory time, membrane saturating at each rail
+   * - ``top.error``
+     - every row of the error table of the specification: late, out of
+       window, list length 0, end-of-list bit missing and set early, list
+       wrapping, early drop of ``step_req``, rise while ``step_done`` is high,
+       refused ring clear, STEP write while stepping, AXI4 write to the ring,
+       unmapped AXI4 and APB addresses
+   * - ``top.register``
+     - every register, every CTRL field written, every STATUS and ERROR field
+       seen set
+   * - ``top.traffic``
+     - list alignments 0 to 3, a list of 4,095 entries, quiet step, step with
+       spikes, egress backpressure, ring read during a phase, pending profile
+       commit, reset in mid-traffic
+
+Running
+=======
+
+``make test SUITE='top_*'`` runs the three top-level suites in the
+simulator, and ``python3 dv/run.py --suite top_accum`` runs one of them. The
+model's self-tests run with ``python3 -m pytest dv/model``.
