@@ -104,3 +104,33 @@ bind pb_ingress pb_ingress_chk u_pb_ingress_chk (
     .lookup_epoch_s1           (lookup_tag_s1[0]),
     .desc_push_s1              (desc_push_s1)
 );
+
+bind pb_core pb_core_chk u_pb_core_chk (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .s_axis_evt_tready        (s_axis_evt_tready),
+    .m_axis_spk_tvalid        (m_axis_spk_tvalid),
+    .m_axis_spk_tready        (m_axis_spk_tready),
+    .m_axis_spk_tdata         (m_axis_spk_tdata),
+    .s_axi_awready            (s_axi_awready),
+    .s_axi_wready             (s_axi_wready),
+    .s_axi_bvalid             (s_axi_bvalid),
+    .s_axi_arready            (s_axi_arready),
+    .s_axi_rvalid             (s_axi_rvalid),
+    .s_apb_pready             (s_apb_pready),
+    .step_done                (step_done),
+    .ingress_seq_accept       (ingress_seq_accept),
+    .ingress_seq_accept_epoch (ingress_seq_accept_epoch),
+    .ingress_seq_lookup       (ingress_seq_lookup),
+    .ingress_seq_lookup_epoch (ingress_seq_lookup_epoch),
+    .ingress_seq_lookup_length(ingress_seq_lookup_length),
+    .bank_seq_retire          (bank_seq_retire),
+    .seq_step_epoch           (seq_step[0]),
+    .seq_phase_start          (seq_phase_start),
+    .seq_regs_phase_busy      (seq_regs_phase_busy),
+    .bank_lane_charge_valid   (bank_lane_charge_valid),
+    .lane_egress_valid        (lane_egress_valid),
+    .lane_egress_index        (lane_egress_index),
+    .lane_seq_done            (lane_seq_done),
+    .tport_nstate_req         (tport_nstate_req)
+);
