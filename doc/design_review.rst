@@ -1,0 +1,106 @@
+==========================================
+Phoebe-SNN neuron engine: design review
+==========================================
+
+.. sectnum::
+
+Findings
+========
+
+The plan of the block was reviewed against the requirements before any RTL
+was written, by working concrete cases through it: operations that meet on
+the same state, full queues, errors and resets in mid-operation, and the
+budgets. Each fault that could be shown with a failing case is listed below
+with the fix made to the plan and the test or run that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 12 26 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Events tagged N with delay 16 arrive before or during phase N. A
+       small first-in first-out buffer for such charge fills within about
+       20 cycles and waits for the clear pointer, the bank queue fills and
+       the crossbar stops every bank. A 256-entry delay-16 list on the last
+       neuron runs at about 0.44 per cycle.
+     - target missed, mesh stalled
+     - Each bank has a 17th macro, the wrap stage. Early delay-16 charge
+       accumulates there without waiting, and each Clear moves the stage
+       word into the slot.
+     - ``top_step``: ``test_delay16_during_phase``
+   * - 2
+     - Tag N-1 with delay 1 and tag N with delay 16 on one neuron share slot
+       N mod 16 and sit next to each other in a bank queue. Combining on slot
+       and neuron alone merges them, so the delay-16 weight is read 16 steps
+       early, or the merged operation is held and the drain never ends.
+     - data corruption or hang
+     - Combining requires the same slot, neuron and epoch, which implies the
+       same due step.
+     - ``unit_ring_bank``: ``test_epoch_pair``, ``top_accum``:
+       ``test_epoch_pair``
+   * - 3
+     - After phase N a contribution tagged N+1 with delay 16 arrives. A
+       release rule left over from phase N lets it into slot N+1 at once, and
+       phase N+1 reads it 16 steps early.
+     - data corruption
+     - Classification uses N as it is now and the bank's clear pointer,
+       which returns to zero when N increments.
+     - ``top_step``: ``test_delay16_next_step``
+   * - 4
+     - Ring clear is written in mid-phase or with contributions in the
+       read-modify-write pipeline. The sweep starves the lanes of charge or
+       freezes an accumulate that then writes stale charge after the sweep,
+       or drops it so that the epoch counter never reaches zero.
+     - data corruption or hang
+     - Ring clear acts only while disabled, not stepping and with the
+       datapath empty, and is otherwise ignored with a sticky error flag.
+     - ``top_errors``: ``test_ring_clear_refused``
+   * - 5
+     - A step in which no neuron fires has no last spike, so a step_done
+       defined as following the last spike never rises.
+     - hang
+     - step_done rises when the phase has finished, the spike map has been
+       scanned and the output FIFO is empty.
+     - ``top_step``: ``test_quiet_steps``
+   * - 6
+     - Clear takes the bank's single issue slot one cycle in four.
+       Accumulation during a phase falls to 3 per cycle, and a hot neuron
+       gets about 0.8 per cycle during a phase.
+     - target missed
+     - Clear issues beside the accumulate lane, and an accumulate waits one
+       cycle only when it is issued in the same cycle to the same macro.
+     - ``top_perf``: ``test_phase_rate``, ``test_hot_neuron_in_phase``
+   * - 7
+     - A ring read burst during a phase takes every bank issue slot because
+       the debug read outranks accumulate, against the one-in-eight rule of
+       the table port.
+     - target missed while the table port is busy
+     - Debug read ranks below accumulate, with one guaranteed issue cycle in
+       eight.
+     - ``top_step``: ``test_ring_read_during_phase``
+   * - 8
+     - A profile takes two APB writes and its threshold straddles bit 32.
+       A phase that starts between the two writes runs with a threshold of
+       0 on that profile, and a write during a phase splits the neurons
+       between old and new values.
+     - data corruption
+     - The low word is held in a staging register and the whole profile is
+       committed by the high write. A commit that falls inside a phase waits
+       for its end, and the next phase waits for the commit.
+     - ``top_regs``: ``test_profile_commit_atomic``
+
+Points worked through and found sound
+=====================================
+
+The reviewers also worked through the forwarding depth for the five-stage
+pipeline, the epoch counter races at acceptance, lookup and retirement, the
+tag window across the increment of N, the absence of a drain deadlock, order
+per neuron and slot through the packing of two lists in flight, the Clear
+cadence against the lockstep lanes, the 560-cycle phase budget, the striped
+fetch rate, the macro port counts and the timing of the forward, add and
+clamp loop, and found no fault in them.

@@ -1,0 +1,16 @@
+rtl/pb_pkg.sv
+rtl/common/pb_ram_sp_2048x39.sv
+rtl/common/pb_ram_sp_256x128.sv
+rtl/common/pb_ram_1r1w_128x64.sv
+rtl/common/pb_fifo.sv
+rtl/common/pb_skid.sv
+rtl/pb_ingress.sv
+rtl/pb_syn_fetch.sv
+rtl/pb_bank_router.sv
+rtl/pb_ring_bank.sv
+rtl/pb_neuron_lane.sv
+rtl/pb_spike_egress.sv
+rtl/pb_step_seq.sv
+rtl/pb_regs.sv
+rtl/pb_table_port.sv
+rtl/pb_core.sv
