@@ -1,0 +1,91 @@
+# ============================================================================
+# Makefile : lint, tests, synthesis read and CI
+# ============================================================================
+
+.DEFAULT_GOAL := ci
+
+PYTHON ?= $(if $(wildcard build/venv/bin/python),build/venv/bin/python,python3)
+JOBS   ?= 2
+SIM    ?= sim
+SUITE  ?=
+
+TOOLS_NEEDED := slang verilator
+
+include tools/tools.mk
+
+# ============================================================================
+# Checks
+# ============================================================================
+# run_check NAME COMMAND.. runs one check, keeps its log and prints its
+# verdict, and TALLY prints the closing count of the target.
+RUN_CHECK = passed=0; failed=0; mkdir -p build/checks; \
+    run_check() { \
+        if "$${@:2}" > build/checks/$$1.log 2>&1; then \
+            echo "PASS   $$1"; passed=$$((passed + 1)); \
+        else \
+            echo "FAIL   $$1"; sed 's/^/       /' build/checks/$$1.log | head -n 80; failed=$$((failed + 1)); \
+        fi; \
+    }
+TALLY = echo "$@: $$passed passed, $$failed failed"; test $$failed -eq 0
+
+# ============================================================================
+# Lint
+# ============================================================================
+LINT_TOP  := pb_core
+LINT_CORE := -f rtl/pb_core.f
+LINT_CHK  := -f rtl/pb_core.f -f rtl/chk/pb_chk.f
+
+VERILATOR_LINT := verilator --lint-only -Wall --assert --top-module $(LINT_TOP) lint/verilator.vlt
+SLANG_LINT     := slang -Werror --top $(LINT_TOP)
+
+.PHONY: lint
+lint:
+	@$(RUN_CHECK); \
+	run_check lint-verilator-core $(VERILATOR_LINT) $(LINT_CORE); \
+	run_check lint-slang-core $(SLANG_LINT) $(LINT_CORE); \
+	run_check lint-verilator-chk $(VERILATOR_LINT) $(LINT_CHK); \
+	run_check lint-slang-chk $(SLANG_LINT) $(LINT_CHK); \
+	$(TALLY)
+
+# ============================================================================
+# Tests and synthesis read
+# ============================================================================
+.PHONY: test elab
+test:
+	$(PYTHON) dv/run.py --sim $(SIM) -j $(JOBS) $(addprefix --suite ,$(SUITE))
+
+elab:
+	@$(RUN_CHECK); \
+	run_check elab $(MAKE) --no-print-directory synth-read; \
+	$(TALLY)
+
+# ============================================================================
+# CI
+# ============================================================================
+.PHONY: check-tools
+check-tools:
+	@missing=0; \
+	for tool in $(sort $(TOOLS_NEEDED)); do \
+	    command -v $$tool > /dev/null || { echo "missing tool: $$tool"; missing=1; }; \
+	done; \
+	for file in $(FILES_NEEDED); do \
+	    test -f $$file || { echo "missing file: $$file"; missing=1; }; \
+	done; \
+	exit $$missing
+
+# A target that stops before its closing count still counts as one failure.
+CI_TARGETS := lint test elab
+COUNT_LINE := ^([a-z]+: )?[0-9]+ passed, [0-9]+ failed$$
+
+.PHONY: ci
+ci:
+	@mkdir -p build/ci; passed=0; failed=0; \
+	for target in $(CI_TARGETS); do \
+	    $(MAKE) --no-print-directory $$target 2>&1 | tee build/ci/$$target.log; \
+	    status=$${PIPESTATUS[0]}; \
+	    counts=($$(grep -E '$(COUNT_LINE)' build/ci/$$target.log | tail -n 1 | grep -oE '[0-9]+')); \
+	    counts=($${counts[0]:-0} $${counts[1]:-0}); \
+	    if [ $$status -ne 0 ] && [ $${counts[1]} -eq 0 ]; then counts[1]=1; fi; \
+	    passed=$$((passed + counts[0])); failed=$$((failed + counts[1])); \
+	done; \
+	echo "$$passed passed, $$failed failed"; test $$failed -eq 0

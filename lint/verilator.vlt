@@ -1,0 +1,5 @@
+// ============================================================================
+// lint/verilator.vlt : Verilator lint waivers
+// ============================================================================
+
+`verilator_config
