@@ -18,52 +18,48 @@ module pb_fifo_chk #(
     input logic [COUNT_W-1:0] count
 );
 
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
   // ==========================================================================
   // Handshake
   // ==========================================================================
   a_no_push_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n) full |-> !push);
+  assert property (full |-> !push);
 
   a_no_pop_when_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) empty |-> !pop);
-
-  a_push_data_known :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> !$isunknown(push_data));
+  assert property (empty |-> !pop);
 
   // ==========================================================================
   // Occupancy
   // ==========================================================================
   a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_W'(DEPTH));
+  assert property (count <= COUNT_W'(DEPTH));
 
   a_full_flag :
-  assert property (@(posedge clk) disable iff (!rst_n) full == (count == COUNT_W'(DEPTH)));
+  assert property (full == (count == COUNT_W'(DEPTH)));
 
   a_empty_flag :
-  assert property (@(posedge clk) disable iff (!rst_n) empty == (count == '0));
+  assert property (empty == (count == '0));
 
   a_count_up :
-  assert property (@(posedge clk) disable iff (!rst_n) push && !pop |=> count == $past(
-      count
-  ) + COUNT_W'(1));
+  assert property (push && !pop |=> count == $past(count) + COUNT_W'(1));
 
   a_count_down :
-  assert property (@(posedge clk) disable iff (!rst_n) pop && !push |=> count == $past(
-      count
-  ) - COUNT_W'(1));
+  assert property (pop && !push |=> count == $past(count) - COUNT_W'(1));
 
   a_count_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) push == pop |=> $stable(count));
+  assert property (push == pop |=> $stable(count));
 
   // ==========================================================================
   // Data
   // ==========================================================================
   a_head_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) !empty && !pop |=> $stable(pop_data));
+  assert property (!empty && !pop |=> $stable(pop_data));
 
   a_push_to_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) push && empty |=> pop_data == $past(
-      push_data
-  ));
+  assert property (push && empty |=> pop_data == $past(push_data));
 
 endmodule

@@ -15,6 +15,11 @@ module pb_skid_chk #(
     input logic [WIDTH-1:0] out_data
 );
 
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
   logic       in_fire;
   logic       out_fire;
   logic [1:0] held_q;
@@ -32,27 +37,21 @@ module pb_skid_chk #(
   // Occupancy
   // ==========================================================================
   a_held_range :
-  assert property (@(posedge clk) disable iff (!rst_n) held_q <= 2'd2);
+  assert property (held_q <= 2'd2);
 
   a_out_valid_when_held :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid == (held_q != 2'd0));
+  assert property (out_valid == (held_q != 2'd0));
 
   a_in_ready_when_room :
-  assert property (@(posedge clk) disable iff (!rst_n) in_ready == (held_q != 2'd2));
+  assert property (in_ready == (held_q != 2'd2));
 
   // ==========================================================================
   // Output stability
   // ==========================================================================
   a_out_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && !out_ready |=> out_valid && $stable(
-      out_data
-  ));
+  assert property (out_valid && !out_ready |=> out_valid && $stable(out_data));
 
   a_pass_through :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      in_fire && held_q == 2'd0 |=> out_data == $past(
-      in_data
-  ));
+  assert property (in_fire && held_q == 2'd0 |=> out_data == $past(in_data));
 
 endmodule
