@@ -3,3 +3,6 @@
 // ============================================================================
 
 `verilator_config
+
+// package constants also serve the checkers, the PB_SMALL build and the testbench
+lint_off -rule UNUSEDPARAM -file "*/pb_pkg.sv"
