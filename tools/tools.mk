@@ -25,7 +25,7 @@ PARAMETERS   ?=
 TEST_MODULES ?=
 SEED         ?= 1
 RANDOM_INIT  ?= 0
-COVERAGE     ?= 0
+LINE_COVERAGE ?= 0
 
 COCOTB_CONFIG = $(PYTHON) -m cocotb_tools.config
 COCOTB_ENV    = COCOTB_TOPLEVEL=$(TOPLEVEL) \
@@ -42,7 +42,7 @@ cocotb-check:
 	@test -n "$(TOPLEVEL)" -a -n "$(TEST_MODULES)" || { echo "TOPLEVEL and TEST_MODULES must be set" >&2; exit 2; }
 	@$(COCOTB_CONFIG) --version > /dev/null || { echo "cocotb is not installed for $(PYTHON)" >&2; exit 2; }
 	@mkdir -p $(SIM_DIR)
-	@rm -f $(SIM_DIR)/results.xml
+	@rm -f $(SIM_DIR)/results.xml $(SIM_DIR)/coverage.dat
 
 # ============================================================================
 # Poppy
@@ -87,7 +87,7 @@ VERILATOR_FLAGS = --cc --exe --build -j $(VERILATOR_JOBS) \
                   $(addprefix -G,$(PARAMETERS))
 
 # line and branch counts and the cover points of the checkers
-ifeq ($(COVERAGE),1)
+ifeq ($(LINE_COVERAGE),1)
 VERILATOR_FLAGS += --coverage-line --coverage-user
 VERILATOR_PLUSARGS += +verilator+coverage+file+$(SIM_DIR)/coverage.dat
 endif
