@@ -46,6 +46,8 @@ class Job:
     suite: str
     simulator: str
     config: dict
+    modules: list
+    module_paths: list
     results: list = field(default_factory=list)
     log: Path = None
 
@@ -105,7 +107,6 @@ def make_command(job, args):
     config = job.config
     seed = args.seed or config["seed"]
     random_init = args.random_init or config.get("random_init", False)
-    modules, _ = test_modules(config)
     return [
         "make",
         "--no-print-directory",
@@ -120,16 +121,17 @@ def make_command(job, args):
         f"SOURCES={' '.join(config.get('sources', []))}",
         f"DEFINES={' '.join(as_pairs(config.get('defines', [])))}",
         f"PARAMETERS={' '.join(as_pairs(config.get('parameters', {})))}",
-        f"TEST_MODULES={','.join(modules)}",
+        f"TEST_MODULES={','.join(job.modules)}",
         f"SEED={seed}",
         f"RANDOM_INIT={int(bool(random_init))}",
     ]
 
 
-def environment(config):
+def environment(job):
+    config = job.config
     env = dict(os.environ)
-    _, paths = test_modules(config)
-    env["PYTHONPATH"] = os.pathsep.join([str(ROOT)] + paths + [env.get("PYTHONPATH", "")]).rstrip(os.pathsep)
+    paths = [str(ROOT)] + job.module_paths + [env.get("PYTHONPATH", "")]
+    env["PYTHONPATH"] = os.pathsep.join(paths).rstrip(os.pathsep)
     env["PYTHONPYCACHEPREFIX"] = str(ROOT / "build" / "pycache")
     env.pop("COCOTB_TEST_FILTER", None)
     env.pop("COCOTB_TESTCASE", None)
@@ -152,7 +154,7 @@ def run_job(job, args):
         process = subprocess.Popen(
             make_command(job, args),
             cwd=ROOT,
-            env=environment(job.config),
+            env=environment(job),
             stdin=subprocess.DEVNULL,
             stdout=log,
             stderr=subprocess.STDOUT,
@@ -174,18 +176,31 @@ def run_job(job, args):
     for name in job.config.get("testcases", []):
         if name not in found:
             job.results.append(Result("FAIL", name, "listed in testcases but not run"))
+    for name in expected_failures(job.config, job.simulator):
+        if name not in found:
+            job.results.append(Result("FAIL", name, "listed in expect_fail but not run"))
     if status != 0 and not any(result.verdict in ("FAIL", "XFAIL") for result in job.results):
         job.results.append(Result("FAIL", "(run)", f"exit status {status} after every test passed"))
     return job
 
 
 def stop(process):
-    os.killpg(process.pid, signal.SIGTERM)
     try:
+        os.killpg(process.pid, signal.SIGTERM)
         process.wait(timeout=10)
     except subprocess.TimeoutExpired:
         os.killpg(process.pid, signal.SIGKILL)
         process.wait()
+    except ProcessLookupError:
+        process.wait()
+
+
+def expected_failures(config, simulator):
+    return {
+        entry["test"]: entry["reason"]
+        for entry in config.get("expect_fail", [])
+        if simulator in entry.get("simulators", SIMULATORS)
+    }
 
 
 def read_results(path, config, simulator):
@@ -194,11 +209,7 @@ def read_results(path, config, simulator):
     except (OSError, ElementTree.ParseError):
         return []
 
-    expected = {
-        entry["test"]: entry["reason"]
-        for entry in config.get("expect_fail", [])
-        if simulator in entry.get("simulators", SIMULATORS)
-    }
+    expected = expected_failures(config, simulator)
     results = []
     for case in tree.iter("testcase"):
         name = f"{case.get('classname', '').rsplit('.', 1)[-1]}.{case.get('name')}"
@@ -257,7 +268,7 @@ def main():
     for path in files:
         try:
             config = load_suite(path)
-            test_modules(config)
+            modules, module_paths = test_modules(config)
         except (ValueError, TypeError, KeyError, tomllib.TOMLDecodeError) as error:
             print(f"FAIL   {path.stem}: {error}")
             failed += 1
@@ -265,7 +276,11 @@ def main():
         simulators = [args.sim] if args.sim else config["simulators"]
         if args.sim and args.sim not in config["simulators"]:
             print(f"note   {path.stem} does not run on {args.sim}")
-        jobs += [Job(path.stem, name, config) for name in simulators if name in config["simulators"]]
+        jobs += [
+            Job(path.stem, name, config, modules, module_paths)
+            for name in simulators
+            if name in config["simulators"]
+        ]
 
     passed = 0
     expected_failures = 0
