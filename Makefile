@@ -23,7 +23,8 @@ RUN_CHECK = passed=0; failed=0; mkdir -p build/checks; \
         if "$${@:2}" > build/checks/$$1.log 2>&1; then \
             echo "PASS   $$1"; passed=$$((passed + 1)); \
         else \
-            echo "FAIL   $$1"; sed 's/^/       /' build/checks/$$1.log | head -n 80; failed=$$((failed + 1)); \
+            echo "FAIL   $$1"; sed 's/^/       /' build/checks/$$1.log | head -n 80; \
+            echo "       log: build/checks/$$1.log"; failed=$$((failed + 1)); \
         fi; \
     }
 TALLY = echo "$@: $$passed passed, $$failed failed"; test $$failed -eq 0
@@ -52,7 +53,7 @@ lint:
 # ============================================================================
 .PHONY: test elab
 test:
-	$(PYTHON) dv/run.py --sim $(SIM) -j $(JOBS) $(addprefix --suite ,$(SUITE))
+	$(PYTHON) dv/run.py --sim $(SIM) -j $(JOBS) $(foreach suite,$(SUITE),--suite '$(suite)')
 
 elab:
 	@$(RUN_CHECK); \
