@@ -12,5 +12,9 @@ rtl/pb_neuron_lane.sv
 rtl/pb_spike_egress.sv
 rtl/pb_step_seq.sv
 rtl/pb_regs.sv
+rtl/pb_table_port_dec.sv
+rtl/pb_table_port_arb.sv
+rtl/pb_table_port_rd.sv
+rtl/pb_table_port_wr.sv
 rtl/pb_table_port.sv
 rtl/pb_core.sv
