@@ -5,6 +5,9 @@ rtl/common/pb_ram_1r1w_128x64.sv
 rtl/common/pb_fifo.sv
 rtl/common/pb_skid.sv
 rtl/pb_ingress.sv
+rtl/pb_syn_fetch_req.sv
+rtl/pb_syn_fetch_mem.sv
+rtl/pb_syn_fetch_pack.sv
 rtl/pb_syn_fetch.sv
 rtl/pb_bank_router.sv
 rtl/pb_ring_bank.sv
