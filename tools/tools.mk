@@ -15,16 +15,16 @@ TOOLS_NEEDED += poppy verilator gatesyn
 # ============================================================================
 # Set by dv/run.py for one suite on one simulator. COCOTB_TEST_FILTER and
 # PYTHONPATH come in through the environment.
-SIM          ?= sim
-SIM_DIR      ?= build/sim/manual/$(SIM)
-TOPLEVEL     ?=
-FILELISTS    ?=
-SOURCES      ?=
-DEFINES      ?=
-PARAMETERS   ?=
-TEST_MODULES ?=
-SEED         ?= 1
-RANDOM_INIT  ?= 0
+SIM           ?= sim
+SIM_DIR       ?= build/sim/manual/$(SIM)
+TOPLEVEL      ?=
+FILELISTS     ?=
+SOURCES       ?=
+DEFINES       ?=
+PARAMETERS    ?=
+TEST_MODULES  ?=
+SEED          ?= 1
+RANDOM_INIT   ?= 0
 LINE_COVERAGE ?= 0
 
 COCOTB_CONFIG = $(PYTHON) -m cocotb_tools.config
