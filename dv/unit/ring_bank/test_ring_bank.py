@@ -1,0 +1,402 @@
+# ============================================================================
+# test_ring_bank.py : unit tests of pb_ring_bank
+# ============================================================================
+
+import random
+
+import cocotb
+
+from bank_model import NUM_SLOTS, RING_LANES, RING_WORDS
+from ring_bank_env import (
+    CLEAR_SPACING,
+    RingBankBench,
+    coverage_holes,
+    export_coverage,
+)
+
+# Rates that the tests hold the bank to
+HOT_NEURON_RATE = 1.0
+READ_BURST_RATE = 0.84
+
+
+async def make_bench(dut, bank=None):
+    seed = random.getrandbits(32)
+    dut._log.info("bench seed %d", seed)
+    bench = RingBankBench(dut, seed=seed, bank=bank)
+    await bench.start()
+    await bench.wait_sweep()
+    return bench
+
+
+def walk_traffic(rate, tag_offsets=(0,)):
+    """Hook that keeps offering contributions of step N while a phase runs."""
+
+    def hook(bench):
+        if bench.model.phase and bench.random.random() < rate:
+            bench.push([bench.random_contribution(tag_offsets)])
+
+    return hook
+
+
+async def random_steps(bench, steps, batch=(20, 120)):
+    for _ in range(steps):
+        if not bench.current_pushed:
+            bench.push([bench.random_contribution((-1,)) for _ in range(bench.random.randint(*batch))])
+        bench.push([bench.random_contribution((0,)) for _ in range(bench.random.randint(*batch))])
+        await bench.cycles(bench.random.randint(0, 60))
+        await bench.step_once()
+
+
+# ============================================================================
+# Sweep and reset
+# ============================================================================
+@cocotb.test()
+async def test_sweep_after_reset(dut):
+    bench = await make_bench(dut)
+    await bench.check_ring()
+
+    await bench.reset(first_cycle_access=True)
+    await bench.wait_sweep()
+    await bench.check_ring()
+    await bench.step_once()
+    await bench.check_ring()
+    bench.log.info("sweep lengths %s, charge word latency %s", bench.sweep_lengths, bench.lane_latency)
+
+
+@cocotb.test()
+async def test_sweep_on_command(dut):
+    bench = await make_bench(dut)
+    bench.read_rate = 0.1
+    await random_steps(bench, 2)
+    bench.push([bench.random_contribution((0,)) for _ in range(200)])
+    bench.push([bench.contribution(bench.neuron(), 127, 0, 16) for _ in range(40)])
+    await bench.settle()
+
+    def offer_during_sweep(bench):
+        if bench.sweeping and len(bench.queue) < 8:
+            bench.inject([bench.random_contribution((0,))])
+            if bench.read_active is None and not bench.read_queue:
+                bench.read_rate = 1.0
+
+    bench.hooks.append(offer_during_sweep)
+    await bench.sweep_command()
+    bench.hooks.remove(offer_during_sweep)
+    bench.read_rate = 0.0
+    await bench.check_ring()
+    await bench.step_once()
+    await bench.check_ring()
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    bench = await make_bench(dut)
+    bench.read_rate = 0.2
+    for stop_in_walk in (False, True, True):
+        bench.hooks.clear()
+        bench.push([bench.random_contribution((-1,)) for _ in range(60)])
+        bench.push([bench.random_contribution((0,)) for _ in range(300)])
+        bench.hooks.append(walk_traffic(0.6))
+        if stop_in_walk:
+            await bench.drain()
+            bench.pulses.add("phase")
+            await bench.cycles(bench.random.randint(1, RING_WORDS * CLEAR_SPACING))
+        else:
+            await bench.cycles(bench.random.randint(5, 60))
+        await bench.reset(cycles=bench.random.randint(1, 4), first_cycle_access=True)
+        bench.read_rate = 0.2
+        await bench.wait_sweep()
+        await random_steps(bench, 1)
+        await bench.check_ring()
+
+    # reset during the sweep itself
+    await bench.reset()
+    await bench.cycles(bench.random.randint(2, 100))
+    await bench.reset(first_cycle_access=True)
+    await bench.wait_sweep()
+    await bench.check_ring()
+
+
+# ============================================================================
+# Random operation streams
+# ============================================================================
+@cocotb.test()
+async def test_random_streams(dut):
+    bench = await make_bench(dut)
+    bench.set_step(bench.random.choice([0xFFF3, 0x7FFE, bench.random.getrandbits(16)]))
+    await bench.cycles(1)
+    bench.read_rate = 0.05
+    bench.hooks.append(walk_traffic(0.5))
+    await random_steps(bench, 20)
+    bench.hooks.clear()
+    await bench.check_ring()
+    bench.log.info("%s", dict(bench.stats))
+
+
+@cocotb.test()
+async def test_backpressure(dut):
+    bench = await make_bench(dut)
+    bench.read_rate = 0.05
+
+    def starve_and_refill(bench):
+        if bench.random.random() < 0.02:
+            bench.fill_probability = bench.random.choice([0.0, 0.0, 0.2, 1.0])
+            bench.fill_rate = bench.random.randint(1, 4)
+
+    bench.hooks += [starve_and_refill, walk_traffic(0.3)]
+    await random_steps(bench, 12)
+    bench.hooks.clear()
+    bench.fill_probability = 1.0
+    await bench.check_ring()
+
+
+@cocotb.test()
+async def test_step_write(dut):
+    bench = await make_bench(dut)
+    for _ in range(6):
+        await random_steps(bench, 2)
+        await bench.settle()
+        bench.set_step(bench.random.getrandbits(16))
+        await bench.cycles(1)
+    await bench.check_ring()
+
+
+# ============================================================================
+# Forwarding and combining
+# ============================================================================
+def related(bench, first, relation):
+    """A contribution of step N in the same slot as first, on the given relation."""
+    word, lane = first.word, first.lane
+    if relation == "neuron":
+        neuron = first.neuron
+    elif relation == "lane":
+        neuron = bench.neuron(word, (lane + bench.random.randint(1, RING_LANES - 1)) % RING_LANES)
+    else:
+        neuron = bench.neuron((word + bench.random.randint(1, RING_WORDS - 1)) % RING_WORDS)
+    return bench.contribution(neuron, bench.random_weight(), 0, first.delay)
+
+
+def forwarding_stream(bench, distance, relation, repeats):
+    stream = []
+    for _ in range(repeats):
+        first = bench.contribution(bench.neuron(), bench.random_weight(), 0, bench.random.randint(1, 16))
+        if relation == "neuron" and distance == 1:
+            # Four entries of one key combine, so the fifth is the next
+            # operation on the same neuron.
+            stream += [first] + [related(bench, first, relation) for _ in range(4)]
+            continue
+        stream.append(first)
+        for _ in range(distance - 1):
+            delay = bench.random.randint(1, 16)
+            while (bench.step + delay) % NUM_SLOTS == first.slot:
+                delay = bench.random.randint(1, 16)
+            stream.append(bench.contribution(bench.neuron(), bench.random_weight(), 0, delay))
+        stream.append(related(bench, first, relation))
+    return stream
+
+
+@cocotb.test()
+async def test_forwarding_distances(dut):
+    bench = await make_bench(dut)
+    slow = {}
+    for distance in (1, 2, 3):
+        for relation in ("neuron", "lane", "word"):
+            start = bench.cycle
+            bench.push(forwarding_stream(bench, distance, relation, 96))
+            await bench.settle()
+            rate, span = bench.retire_rate(start)
+            bench.log.info("distance %d %s: %.3f per cycle over %d cycles", distance, relation, rate, span)
+            if rate < 1.0:
+                slow[(distance, relation)] = round(rate, 3)
+            if bench.random.random() < 0.3:
+                await bench.step_once()
+    await bench.step_once()
+    await bench.check_ring()
+    assert not slow, f"forwarded streams below one per cycle: {slow}"
+
+
+@cocotb.test()
+async def test_hot_neuron(dut):
+    bench = await make_bench(dut)
+    results = {}
+    for case in ("one_slot", "any_delay", "two_slots", "during_phase"):
+        neuron = bench.neuron()
+        delay = bench.random.randint(1, 16)
+        stream = []
+        for index in range(512):
+            if case == "any_delay":
+                delay = bench.random.randint(1, 16)
+            elif case == "two_slots":
+                delay = 3 + index % 2
+            stream.append(bench.contribution(neuron, bench.random_weight(), 0, delay))
+        start = bench.cycle
+        if case == "during_phase":
+            await bench.drain()
+            bench.pulses.add("phase")
+            await bench.cycles(CLEAR_SPACING * 8)
+            start = bench.cycle
+            bench.push(stream)
+            await bench.until(lambda: bench.quiet(), 4000, "hot neuron stream")
+        else:
+            bench.push(stream)
+            await bench.settle()
+        results[case] = bench.retire_rate(start)
+        if case == "during_phase":
+            await bench.until(lambda: bench.walk_words == RING_WORDS, 1000, "end of the Clear walk")
+            await bench.cycles(8)
+            bench.pulses.add("increment")
+            await bench.cycles(1)
+        else:
+            await bench.step_once()
+    for case, (rate, span) in results.items():
+        bench.log.info("hot neuron %s: %.3f per cycle over %d cycles", case, rate, span)
+    await bench.check_ring()
+    slow = {case: round(rate, 3) for case, (rate, _) in results.items() if rate < HOT_NEURON_RATE}
+    assert not slow, f"hot neuron below {HOT_NEURON_RATE} per cycle: {slow}"
+
+
+def rail_groups(bench, rail):
+    """Groups of four same-key weights whose chain clamps before the group ends."""
+    toward, away = (127, -128) if rail == "upper" else (-128, 127)
+    groups = [
+        [toward, toward, away, away],
+        [away, toward, toward, away],
+        [toward, toward, toward, away],
+        [toward, away, toward, toward],
+    ]
+    for _ in range(12):
+        groups.append([bench.random.choice([toward, away, bench.random.randint(-128, 127)]) for _ in range(4)])
+    return groups
+
+
+@cocotb.test()
+async def test_combining_saturation(dut):
+    bench = await make_bench(dut)
+    for rail in ("upper", "lower"):
+        for delay in (1, 16, bench.random.randint(2, 15)):
+            neuron = bench.neuron()
+            preload = 127 if rail == "upper" else -128
+            stream = [bench.contribution(neuron, preload, 0, delay) for _ in range(262)]
+            for group in rail_groups(bench, rail):
+                stream += [bench.contribution(neuron, weight, 0, delay) for weight in group]
+                # a different slot closes the group
+                stream.append(bench.contribution(neuron, bench.random_weight(), 0, delay % 15 + 1))
+                stream += [bench.contribution(neuron, preload, 0, delay) for _ in range(3)]
+            bench.push(stream)
+            await bench.settle()
+            await bench.step_once()
+    await bench.check_ring()
+
+
+@cocotb.test()
+async def test_adjacent_epoch_pairs(dut):
+    bench = await make_bench(dut)
+    for index in range(40):
+        neuron = bench.neuron()
+        pattern = index % 4
+        fillers_old = [bench.random_contribution((-1,)) for _ in range(bench.random.randint(8, 40))]
+        fillers_new = [bench.random_contribution((0,)) for _ in range(bench.random.randint(0, 20))]
+        if pattern == 0:
+            older, newer, count = (1, 16, 1)
+        elif pattern == 1:
+            older, newer, count = (1, 16, 2)
+        elif pattern == 2:
+            older = bench.random.randint(2, 16)
+            newer, count = (older - 1, bench.random.randint(1, 3))
+        else:
+            older, newer, count = (1, 16, 3)
+        weight = bench.random.choice([127, -128]) if pattern == 3 else None
+        pair = [bench.contribution(neuron, weight or bench.random_weight(), -1, older) for _ in range(count)]
+        pair += [bench.contribution(neuron, weight or bench.random_weight(), 0, newer) for _ in range(count)]
+        bench.push(fillers_old + pair + fillers_new)
+        await bench.step_once()
+    await bench.check_ring()
+
+
+# ============================================================================
+# Clear walk and wrap stage
+# ============================================================================
+@cocotb.test()
+async def test_clear_and_stage(dut):
+    bench = await make_bench(dut)
+    for _ in range(6):
+        plan = {}
+        for _ in range(60):
+            word = bench.random.randrange(RING_WORDS)
+            offset = bench.random.randint(-8, 8)
+            plan.setdefault((word, offset), []).append(bench.random.randrange(RING_LANES))
+
+        # early delay-16 charge and traffic of step N-1 before the phase
+        if not bench.current_pushed:
+            bench.push([bench.random_contribution((-1,)) for _ in range(40)])
+        for (word, _), lanes in plan.items():
+            bench.push([bench.contribution(bench.neuron(word, lane), bench.random_weight(), 0, 16) for lane in lanes])
+
+        def inject_at_clear(bench, plan=plan):
+            if not bench.model.phase or not bench.clear_cycles:
+                return
+            for (word, offset), lanes in plan.items():
+                if bench.clear_cycles[word] + offset - 1 == bench.cycle:
+                    bench.inject(
+                        [bench.contribution(bench.neuron(word, lane), bench.random_weight(), 0, 16) for lane in lanes]
+                    )
+
+        def after_walk(bench):
+            if bench.model.phase and bench.model.walk_done and bench.random.random() < 0.3:
+                bench.inject([bench.contribution(bench.neuron(RING_WORDS - 1), bench.random_weight(), 0, 16)])
+                bench.inject([bench.contribution(bench.neuron(), bench.random_weight(), 0, 16)])
+
+        def after_increment(bench):
+            if bench.increment_cycle is not None and 0 < bench.cycle - bench.increment_cycle <= 12:
+                bench.inject([bench.contribution(bench.neuron(), bench.random_weight(), 0, 16)])
+
+        bench.hooks += [inject_at_clear, after_walk, after_increment, walk_traffic(0.1)]
+        await bench.step_once(gap=bench.random.randint(4, 40))
+        await bench.cycles(20)
+        bench.hooks.clear()
+        await bench.settle()
+        bench.read_rate = 0.2
+        await bench.cycles(200)
+        bench.read_rate = 0.0
+    await bench.check_ring()
+
+
+# ============================================================================
+# Ring reads
+# ============================================================================
+@cocotb.test()
+async def test_ring_reads(dut):
+    bench = await make_bench(dut)
+    bench.read_rate = 1.0
+    bench.hooks.append(walk_traffic(1.0))
+    await random_steps(bench, 4, batch=(100, 300))
+
+    # a continuous read burst against a saturated head during a phase
+    bench.hooks.clear()
+    stream = [bench.random_contribution((0,)) for _ in range(1200)]
+    await bench.drain()
+    bench.pulses.add("phase")
+    await bench.cycles(2)
+    start = bench.cycle
+    bench.push(stream)
+    await bench.until(bench.quiet, 4000, "read burst stream")
+    rate, span = bench.retire_rate(start)
+    operations = bench.stats["operations"]
+    bench.log.info("accumulation during a read burst: %.3f per cycle over %d cycles", rate, span)
+    await bench.until(lambda: bench.walk_words == RING_WORDS, 1000, "end of the Clear walk")
+    await bench.cycles(8)
+    bench.pulses.add("increment")
+    await bench.cycles(1)
+    bench.read_rate = 0.0
+    await bench.check_ring()
+    bench.log.info("longest grant wait %d cycles, %d operations", bench.max_grant_wait, operations)
+    assert rate >= READ_BURST_RATE, f"accumulation during a read burst {rate:.3f} per cycle"
+
+
+# ============================================================================
+# Cover points
+# ============================================================================
+@cocotb.test()
+async def test_cover_points(dut):
+    export_coverage()
+    holes = coverage_holes()
+    assert not holes, f"cover points not hit: {holes}"
