@@ -215,3 +215,31 @@ bind pb_table_port pb_table_port_chk #(
     .wr_rvalid           (wr_rvalid),
     .wr_read_wait        (u_wr.rmw_wait)
 );
+
+bind pb_regs pb_regs_chk #(
+    .APB_ADDR_W  (APB_ADDR_W),
+    .NUM_COUNTERS(NumCounters),
+    .INC_W       (RETIRED_W),
+    .ERROR_W     (ErrorW)
+) u_pb_regs_chk (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .s_apb_psel              (s_apb_psel),
+    .s_apb_penable           (s_apb_penable),
+    .s_apb_pwrite            (s_apb_pwrite),
+    .s_apb_paddr             (s_apb_paddr),
+    .s_apb_pwdata            (s_apb_pwdata),
+    .s_apb_pready            (s_apb_pready),
+    .regs_seq_ring_clear     (regs_seq_ring_clear),
+    .regs_seq_step_wr        (regs_seq_step_wr),
+    .regs_seq_profile_pending(regs_seq_profile_pending),
+    .regs_lane_profiles      (regs_lane_profiles),
+    .seq_regs_phase_busy     (seq_regs_phase_busy),
+    .hi_write_q              (hi_write_q),
+    .counter_clear           (counter_clear),
+    .counter_q               (counter_q),
+    .counter_inc             (counter_inc),
+    .error_q                 (error_q),
+    .error_set               (error_set),
+    .error_clear             (error_clear)
+);

@@ -308,3 +308,4 @@ module pb_table_port_chk
   assert property (@(posedge clk) disable iff (!rst_n) wr_rvalid |-> wr_read_wait);
 
 endmodule
+// verilator lint_on SYNCASYNCNET
