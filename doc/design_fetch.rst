@@ -145,8 +145,9 @@ are first in first out, so contributions leave in dispatch order.
 
 Reset clears the lists, the buffer pointers, the output group, the error flag
 and the table-port refusal counters, and sets the credits to 16. The macro
-contents are kept. ``fetch_ingress_desc_ready`` is low during reset and rises
-in the first cycle after it.
+contents are kept. ``fetch_ingress_desc_ready`` is low during reset and is set
+by the first clock edge after it. The table-port grant is not gated by reset,
+because the table port holds its request low while it is reset.
 
 Verification
 ------------
