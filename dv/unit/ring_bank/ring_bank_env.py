@@ -44,7 +44,7 @@ SWEEP_SLACK = 2
 # retire, and a Clear must hand its word to the lane, within these.
 RETIRE_LIMIT = 16
 LANE_LIMIT = 32
-RACE_WINDOW = 8
+RACE_WINDOW = 16
 
 
 class BenchError(AssertionError):

@@ -9,6 +9,8 @@ import cocotb
 from bank_model import NUM_SLOTS, RING_LANES, RING_WORDS
 from ring_bank_env import (
     CLEAR_SPACING,
+    STAGE,
+    ReadRequest,
     RingBankBench,
     coverage_holes,
     export_coverage,
@@ -349,7 +351,12 @@ async def test_clear_and_stage(dut):
             if bench.increment_cycle is not None and 0 < bench.cycle - bench.increment_cycle <= 12:
                 bench.inject([bench.contribution(bench.neuron(), bench.random_weight(), 0, 16)])
 
-        bench.hooks += [inject_at_clear, after_walk, after_increment, walk_traffic(0.1)]
+        def read_near_pointer(bench):
+            if bench.model.phase and not bench.model.walk_done and not bench.read_queue and bench.random.random() < 0.3:
+                word = min(RING_WORDS - 1, max(0, bench.model.clear_pointer + bench.random.randint(-2, 1)))
+                bench.read_queue.append(ReadRequest(bench.step % NUM_SLOTS, word, False))
+
+        bench.hooks += [inject_at_clear, after_walk, after_increment, read_near_pointer, walk_traffic(0.1)]
         await bench.step_once(gap=bench.random.randint(4, 40))
         await bench.cycles(20)
         bench.hooks.clear()
@@ -367,7 +374,13 @@ async def test_clear_and_stage(dut):
 async def test_ring_reads(dut):
     bench = await make_bench(dut)
     bench.read_rate = 1.0
-    bench.hooks.append(walk_traffic(1.0))
+
+    def read_last_target(bench):
+        last = bench.recent_ops[0] if bench.recent_ops else None
+        if last is not None and last[0] != STAGE and len(bench.read_queue) < 2:
+            bench.read_queue.append(ReadRequest(last[0], last[1], False))
+
+    bench.hooks += [walk_traffic(1.0), read_last_target]
     await random_steps(bench, 4, batch=(100, 300))
 
     # a continuous read burst against a saturated head during a phase
