@@ -378,7 +378,7 @@ class RingBankBench:
             if self.sweep_begin is None:
                 if busy:
                     self.sweep_begin = cycle
-                elif cycle - self.sweep_origin[1] > 1:
+                elif cycle - self.sweep_origin[1] >= SWEEP_SLACK:
                     self.fail(f"no sweep after the {self.sweep_origin[0]}")
             elif not busy:
                 length = cycle - self.sweep_begin
@@ -663,6 +663,7 @@ class RingBankBench:
     async def step_once(self, gap=None, limit=4000):
         """Drain, run the Clear walk of slot N mod 16, then increment N."""
         await self.drain(limit)
+        await self.cycles(self.random.choice([0, 0, 1, 2]))
         self.pulses.add("phase")
         await self._cycle()
         walk_cycles = RING_WORDS * CLEAR_SPACING + LANE_LIMIT + 8
