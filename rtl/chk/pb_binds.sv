@@ -243,3 +243,17 @@ bind pb_regs pb_regs_chk #(
     .error_set               (error_set),
     .error_clear             (error_clear)
 );
+
+bind pb_bank_router pb_bank_router_chk u_pb_bank_router_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .fetch_router_valid(fetch_router_valid),
+    .router_fetch_ready(router_fetch_ready),
+    .count_q           (count_q),
+    .free_q            (free_q),
+    .group_count       (group_count),
+    .push_count        (push_count),
+    .bank_pop          (bank_pop),
+    .head_valid        (head_valid),
+    .head_q            (head_q)
+);
