@@ -2,6 +2,9 @@
 // pb_fifo_chk.sv : assertions for pb_fifo
 // ============================================================================
 
+// disable iff reads rst_n on the clock, which Verilator takes for a
+// synchronous use of an asynchronous reset
+// verilator lint_off SYNCASYNCNET
 module pb_fifo_chk #(
     parameter  int unsigned WIDTH   = 8,
     parameter  int unsigned DEPTH   = 4,

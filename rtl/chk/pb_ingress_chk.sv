@@ -2,6 +2,9 @@
 // pb_ingress_chk.sv : assertions for pb_ingress
 // ============================================================================
 
+// disable iff reads rst_n on the clock, which Verilator takes for a
+// synchronous use of an asynchronous reset
+// verilator lint_off SYNCASYNCNET
 module pb_ingress_chk
   import pb_pkg::*;
 (

@@ -2,6 +2,9 @@
 // pb_skid_chk.sv : assertions for pb_skid
 // ============================================================================
 
+// disable iff reads rst_n on the clock, which Verilator takes for a
+// synchronous use of an asynchronous reset
+// verilator lint_off SYNCASYNCNET
 module pb_skid_chk #(
     parameter int unsigned WIDTH = 8
 ) (
