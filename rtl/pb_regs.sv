@@ -327,7 +327,11 @@ module pb_regs
         RegError:       setup_rdata = 32'(error_q);
         RegStep:        setup_rdata = 32'(seq_regs_step);
         RegPhaseCycles: setup_rdata = 32'(phase_cycles_q);
-        default:        setup_rdata = counter_q[3'(setup_word-RegCntBase)];
+        default: begin
+          for (int c = 0; c < NumCounters; c++) begin
+            if (setup_word == RegCntBase + WordW'(c)) setup_rdata = counter_q[c];
+          end
+        end
       endcase
     end
   end
