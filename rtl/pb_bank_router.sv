@@ -77,15 +77,16 @@ module pb_bank_router
   assign router_fetch_ready = &bank_room;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    pb_contrib_t               mem_q            [QUEUE_DEPTH];
-    logic        [  PTR_W-1:0] rd_ptr_q;
-    logic        [  PTR_W-1:0] wr_ptr_q;
-    logic        [ WINDOW-1:0] held_beyond_q;
+    pb_contrib_t                    mem_q            [QUEUE_DEPTH];
+    logic        [       PTR_W-1:0] rd_ptr_q;
+    logic        [       PTR_W-1:0] wr_ptr_q;
+    logic        [      WINDOW-1:0] held_beyond_q;
 
-    pb_contrib_t               incoming         [GROUP_LANES];
-    pb_contrib_t               window           [     WINDOW];
-    logic        [ WINDOW-1:0] held_beyond_next;
-    logic        [COUNT_W-1:0] count_next;
+    pb_contrib_t                    incoming         [GROUP_LANES];
+    pb_contrib_t                    window           [     WINDOW];
+    pb_contrib_t [HEAD_ENTRIES-1:0] head_next;
+    logic        [      WINDOW-1:0] held_beyond_next;
+    logic        [     COUNT_W-1:0] count_next;
 
     assign bank_pop[b]   = bank_router_pop[b];
     assign bank_room[b]  = COUNT_W'(group_count[b]) <= free_q[b];
@@ -123,10 +124,17 @@ module pb_bank_router
     end
 
     // Head registers
-    always_ff @(posedge clk) begin
+    always_comb begin
       for (int k = 0; k < HEAD_ENTRIES; k++) begin
-        head_q[b][k] <= window[k+int'(bank_pop[b])];
+        head_next[k] = window[k];
+        for (int p = 1; p <= HEAD_ENTRIES; p++) begin
+          if (bank_pop[b] == RETIRE_W'(p)) head_next[k] = window[k+p];
+        end
       end
+    end
+
+    always_ff @(posedge clk) begin
+      head_q[b] <= head_next;
     end
 
     // Pointers and occupancy
