@@ -77,10 +77,12 @@ module pb_table_port_arb #(
     end
   end
 
+  // Address and data are zero while nothing is asked, so the queue heads
+  // behind them never show the owners unknown values after reset.
   assign owner_req   = sel_lanes & {PORTS{sel_req && !block}};
-  assign owner_we    = sel_wr && wr_we;
-  assign owner_addr  = sel_wr ? wr_addr : rd_addr;
-  assign owner_wdata = wr_wdata;
+  assign owner_we    = sel_req && sel_wr && wr_we;
+  assign owner_addr  = sel_req ? (sel_wr ? wr_addr : rd_addr) : '0;
+  assign owner_wdata = (sel_req && sel_wr) ? wr_wdata : '0;
 
   assign rd_gnt = sel_wr ? '0 : granted;
   assign wr_gnt = sel_wr ? granted : '0;
