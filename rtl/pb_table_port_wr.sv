@@ -342,8 +342,6 @@ module pb_table_port_wr
   assign phase_hit   = head_neuron && seq_tport_phase_busy;
   assign b_room      = !word_head.last || !b_full;
 
-  // A neuron pair read before a phase is stale once the phase has run, so the
-  // read is repeated after the phase.
   always_comb begin
     read_container = word_to_container(word_head.table_sel, wr_rdata);
     for (int i = 0; i < Bytes; i++) begin
@@ -382,6 +380,8 @@ module pb_table_port_wr
 
   assign word_pop = (head_skip && b_room) || (wr_req && wr_we && wr_gnt);
 
+  // A neuron pair read before a phase is stale once the phase has run, so the
+  // read is repeated after the phase.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rmw_state_q <= RMW_START;
