@@ -61,6 +61,16 @@ elab:
 	$(TALLY)
 
 # ============================================================================
+# Mutants
+# ============================================================================
+# A unit's mutants run here from the landing in which its own tests pass.
+MUTANT_UNITS ?= common syn_fetch
+
+.PHONY: mutants
+mutants:
+	$(PYTHON) mutants/run.py -j $(JOBS) $(foreach unit,$(MUTANT_UNITS),--unit $(unit))
+
+# ============================================================================
 # CI
 # ============================================================================
 .PHONY: check-tools
@@ -75,7 +85,7 @@ check-tools:
 	exit $$missing
 
 # A target that stops before its closing count still counts as one failure.
-CI_TARGETS := lint test elab
+CI_TARGETS := lint test elab mutants
 COUNT_LINE := ^([a-z]+: )?[0-9]+ passed, [0-9]+ failed$$
 
 .PHONY: ci
