@@ -32,7 +32,8 @@ pointer.
 
 The loop from the scan register back to itself contains one 64-bit negation, a
 64-bit zero detector and the load multiplexer. The word select from the map is
-a 32-to-1 multiplexer in parallel with it. Both fit well within one cycle.
+a 32-to-1 multiplexer in parallel with it. Synthesis of the egress alone at the
+slow corner meets 2.5 ns, with this loop as the latest path.
 
 Output stream
 -------------

@@ -46,9 +46,10 @@ A neuron passes through the six stages listed below. Stage S0 of local neuron
 
 The 24 x 12 multiply is therefore spread over S1 and S2, and no stage holds more
 than one carry-propagate adder of 26 bits or a 12 x 13 multiplier. The longest
-paths expected at the slow corner are the S1 multiplier and the S2 three-input
-adder with saturation, each about 1.3 ns. S0 adds a 16-to-1 profile multiplexer
-to the macro clock-to-output time.
+paths are the S1 multiplier and the S2 three-input adder with saturation. S0
+adds a 16-to-1 profile multiplexer to the macro clock-to-output time. Synthesis
+of the lane alone at the slow corner, with 400 ps of the period given to each
+port, meets 2.5 ns with the S1 multiplier as the latest path.
 
 Neuron state memory
 -------------------
