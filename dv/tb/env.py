@@ -471,8 +471,8 @@ class PbEnv:
                 cover_traffic(f"list_alignment_{base % 4}")
             if len(entries) == 4095:
                 cover_traffic("list_length_max")
-        await self._write_runs(pm.SYN_BASE, 4, synapses)
-        await self._write_runs(pm.AXON_BASE, 4, axons)
+        await self._write_runs(self.regs.table_bases["SYN"], 4, synapses)
+        await self._write_runs(self.regs.table_bases["AXON"], 4, axons)
         for index, word in synapses.items():
             self.model.synapse[index] = word
         for axon, word in axons.items():
@@ -481,7 +481,7 @@ class PbEnv:
     async def load_neurons(self, states):
         """states maps neuron to (membrane, refractory, profile)."""
         words = {neuron: pm.pack_neuron(*state) for neuron, state in states.items()}
-        await self._write_runs(pm.NEURON_BASE, 8, words)
+        await self._write_runs(self.regs.table_bases["NEURON"], 8, words)
         for neuron, state in states.items():
             self.model.set_neuron(neuron, *state)
 
@@ -495,7 +495,7 @@ class PbEnv:
         if not neurons:
             return
         first, last = neurons[0], neurons[-1]
-        data = await self.axi_read(pm.NEURON_BASE + 8 * first, 8 * (last - first + 1))
+        data = await self.axi_read(self.regs.table_bases["NEURON"] + 8 * first, 8 * (last - first + 1))
         bad = 0
         for neuron in range(first, last + 1):
             word = int.from_bytes(data[8 * (neuron - first) : 8 * (neuron - first + 1)], "little")
@@ -518,7 +518,7 @@ class PbEnv:
         first, last = neurons[0], neurons[-1]
         bad = 0
         for slot in slots:
-            address = pm.RING_BASE + 2 * (pm.NUM_NEURONS * slot + first)
+            address = self.regs.table_bases["RING"] + 2 * (pm.NUM_NEURONS * slot + first)
             data = await self.axi_read(address, 2 * (last - first + 1))
             for neuron in range(first, last + 1):
                 offset = 2 * (neuron - first)

@@ -153,6 +153,7 @@ class RegisterMap:
         self.fields = {
             (register, name): self._field(register, name) for register, names in FIELDS.items() for name in names
         }
+        self.table_bases = {region: self._table_base(region) for region in ("AXON", "NEURON", "RING", "SYN")}
         self.profile_lo_offsets = [self._profile("LO", k) for k in range(16)]
         self.profile_hi_offsets = [self._profile("HI", k) for k in range(16)]
 
@@ -175,6 +176,12 @@ class RegisterMap:
                     return 1 << value
                 return value
         raise HeaderError(f"no field {register}.{field} in {self.header.path.name}")
+
+    def _table_base(self, region):
+        name, value = self.header.find([f"PB_AXI_{region}_BASE", f"PB_{region}_BASE", f"PB_TABLE_{region}_BASE"])
+        if name is None:
+            raise HeaderError(f"no AXI4 base of the {region.lower()} region in {self.header.path.name}")
+        return value
 
     def _profile(self, half, index):
         names = [f"{prefix}PROFILE_{half}" for prefix in PREFIXES]
