@@ -110,14 +110,18 @@ effect. The response of each beat is OKAY, SLVERR (ring region or malformed
 burst) or DECERR (unmapped), and the burst response is the highest of them,
 kept in a running register that restarts after the last beat.
 
-Beats are gathered in the combining stage, a 16-byte container in slot layout
-with one enable bit per byte. A beat of the same burst that falls in the
-container's word is merged into it. A beat for another word pushes the
-container into a two-entry word queue and starts a new one. The last beat of a
-burst always closes the container, so no word of one burst waits for the next
-burst. An error beat in the middle of a burst only updates the running
-response. The bytes that carry table bits are listed below. A container whose
-enabled bytes include all of them is full.
+Beats are gathered in combining containers, each a 16-byte word image in slot
+layout with one enable bit per byte. The two states of a neuron word are four
+beats apart in the address map, so neuron beats use one container per lane
+and the other tables use one container. A beat of the same burst that falls in
+its container's word is merged into it. A beat for another word pushes that
+container into a two-entry word queue and takes its place. When the last beat
+of a burst has been taken, the containers still open are pushed one a cycle,
+and the final push carries the burst response. A burst whose beats all failed
+pushes one entry without data for its response. An error beat in the middle
+of a burst only updates the running response. The next burst starts in the
+cycle of the final push. The bytes that carry table bits are listed below. A
+container whose enabled bytes include all of them is full.
 
 .. list-table::
    :header-rows: 1
@@ -140,17 +144,16 @@ The head of the word queue is written by a small read-merge-write machine. A
 full word is written at once. Any other word is read, the enabled bytes are
 merged over the read data, and the merged word is written back. Only one word
 is in this machine at a time, so two words of successive bursts that hit the
-same memory word are read and written in order. The word with the last beat
-of a burst pushes the B response when its write is granted, and an error-only
-word pushes it when it reaches the head. The machine does not ask for a grant
+same memory word are read and written in order. The final entry of a burst
+pushes the B response when its write is granted, or when it reaches the head
+if it carries no data. The machine does not ask for a grant
 while the two-entry B queue is full and its word would push, so a granted
 write always has room for its response.
 
-A full-width INCR burst to the axon or synapse table runs at one beat a cycle,
-because every word is full. The two states of a neuron word are four beats
-apart in the address map, so a neuron state beat takes one read, one write and
-the read latency, three cycles with a one-cycle owner. Narrow writes that
-cover a whole word within one burst are also written without a read.
+A full-width INCR burst to any table runs at one beat a cycle, because every
+word is full, and so do narrow INCR bursts that cover whole words. A word that
+is only partly written takes one read, one write and the read latency, three
+cycles with a one-cycle owner.
 
 Owner arbitration
 -----------------

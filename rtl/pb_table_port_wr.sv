@@ -190,19 +190,17 @@ module pb_table_port_wr
   // ==========================================================================
   // Combining stage
   // ==========================================================================
-  // Consecutive beats of one burst that fall in the same memory word are
-  // merged, so a full-width burst writes whole words without a read.
+  // Beats of one burst are gathered per memory word. The two states of a
+  // neuron word are four beats apart, so neuron words get one container per
+  // lane and the other tables use container 0. A container is pushed when a
+  // beat of its lane needs another word, and all of them when the burst ends.
   typedef struct packed {
-    pb_table_e           table_sel;
-    logic [WORD_W-1:0]   word;
-    logic [BANK_W-1:0]   lane;
-    logic [WDATA_W-1:0]  data;
-    logic [Bytes-1:0]    be;
-    logic access;
-    logic                last;
-    logic [1:0]          resp;
-    logic [AXI_ID_W-1:0] id;
-  } comb_t;
+    pb_table_e          table_sel;
+    logic [WORD_W-1:0]  word;
+    logic [BANK_W-1:0]  lane;
+    logic [WDATA_W-1:0] data;
+    logic [Bytes-1:0]   be;
+  } cont_t;
 
   typedef struct packed {
     pb_table_e           table_sel;
@@ -217,66 +215,124 @@ module pb_table_port_wr
     logic [AXI_ID_W-1:0] id;
   } word_t;
 
-  logic                comb_valid_q;
-  comb_t               comb_q;
-  comb_t               comb_new;
-  logic  [WDATA_W-1:0] beat_data;
-  logic  [  Bytes-1:0] beat_be;
-  logic                beat_merge;
-  logic                beat_absorb;
-  logic                comb_flush;
-  logic                comb_open;
-  logic                word_full;
-  word_t               word_in;
+  logic  [NUM_BANKS-1:0] cont_valid_q;
+  cont_t                 cont_q       [NUM_BANKS];
+  logic                  closing_q;
+  logic  [ AXI_ID_W-1:0] close_id_q;
+  logic  [          1:0] close_resp_q;
+
+  logic  [  WDATA_W-1:0] beat_data;
+  logic  [    Bytes-1:0] beat_be;
+  logic  [   BANK_W-1:0] beat_cont;
+  cont_t                 beat_new;
+  logic                  beat_hit;
+  logic                  beat_evict;
+  logic                  beat_load;
+  logic                  beat_merge;
+  logic  [   BANK_W-1:0] close_sel;
+  logic                  close_final;
+  logic                  close_push;
+  logic                  evict_push;
+  logic                  word_push;
+  cont_t                 push_cont;
+  logic                  word_full;
+  word_t                 word_in;
 
   assign beat_data = dec_beat_half ? {w_head.data, 64'b0} : {64'b0, w_head.data};
   assign beat_be   = dec_beat_half ? {w_head.strb & dec_beat_bytes, 8'b0}
                                    : {8'b0, w_head.strb & dec_beat_bytes};
+  assign beat_cont = (dec_beat_table == TABLE_NEURON) ? dec_beat_lane : '0;
 
-  assign comb_open = comb_valid_q && !comb_q.last;
-  assign beat_merge  = comb_open && beat_access && comb_q.table_sel == dec_beat_table
-      && comb_q.word == dec_beat_word && comb_q.lane == dec_beat_lane;
-  assign beat_absorb = comb_open && !beat_access;
-
-  assign comb_flush = comb_valid_q && !word_full
-      && (comb_q.last || (beat_valid && !beat_merge && !beat_absorb));
-  assign beat_take = beat_valid && (beat_merge || beat_absorb || !comb_valid_q || comb_flush);
-
-  assign comb_new = '{
+  assign beat_new = '{
           table_sel: dec_beat_table,
           word: dec_beat_word,
           lane: dec_beat_lane,
           data: beat_data,
-          be: beat_be,
-          access : beat_access,
-          last: dec_beat_last,
-          resp: burst_resp,
-          id: dec_beat_id
+          be: beat_be
       };
+
+  assign beat_hit = cont_valid_q[beat_cont] && cont_q[beat_cont].table_sel == dec_beat_table
+      && cont_q[beat_cont].word == dec_beat_word;
+  assign beat_evict = cont_valid_q[beat_cont] && !beat_hit;
+
+  // Closing pushes the lowest container first and marks the final push
+  always_comb begin
+    close_sel = '0;
+    for (int k = NUM_BANKS - 1; k >= 0; k--) begin
+      if (cont_valid_q[k]) close_sel = BANK_W'(k);
+    end
+  end
+
+  assign close_final = (cont_valid_q & (cont_valid_q - 1'b1)) == '0;
+  assign close_push  = closing_q && !word_full;
+
+  // While the final container of a burst leaves, the next burst may start
+  always_comb begin
+    beat_take = 1'b0;
+    if (beat_valid) begin
+      if (closing_q) beat_take = close_push && close_final;
+      else beat_take = !beat_access || !beat_evict || !word_full;
+    end
+  end
+
+  assign evict_push = !closing_q && beat_take && beat_access && beat_evict;
+  assign beat_merge = !closing_q && beat_take && beat_access && beat_hit;
+  assign beat_load  = beat_take && beat_access && !beat_merge;
+  assign word_push  = close_push || evict_push;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      comb_valid_q <= 1'b0;
-    end else if (beat_take && !beat_merge && !beat_absorb) begin
-      // An error beat in the middle of a burst leaves nothing to write
-      comb_valid_q <= beat_access || dec_beat_last;
-    end else if (comb_flush) begin
-      comb_valid_q <= 1'b0;
+      cont_valid_q <= '0;
+      closing_q    <= 1'b0;
+    end else begin
+      if (close_push) begin
+        cont_valid_q[close_sel] <= 1'b0;
+        if (close_final) closing_q <= 1'b0;
+      end
+      if (beat_load) cont_valid_q[beat_cont] <= 1'b1;
+      if (beat_take && dec_beat_last) closing_q <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (beat_take && (beat_merge || beat_absorb)) begin
-      for (int i = 0; i < Bytes; i++) begin
-        if (beat_merge && beat_be[i]) comb_q.data[8*i+:8] <= beat_data[8*i+:8];
+    if (beat_take && dec_beat_last) begin
+      close_id_q   <= dec_beat_id;
+      close_resp_q <= burst_resp;
+    end
+    for (int k = 0; k < NUM_BANKS; k++) begin
+      if (beat_load && beat_cont == BANK_W'(k)) begin
+        cont_q[k] <= beat_new;
+      end else if (beat_merge && beat_cont == BANK_W'(k)) begin
+        for (int i = 0; i < Bytes; i++) begin
+          if (beat_be[i]) cont_q[k].data[8*i+:8] <= beat_data[8*i+:8];
+        end
+        cont_q[k].be <= cont_q[k].be | beat_be;
       end
-      if (beat_merge) comb_q.be <= comb_q.be | beat_be;
-      comb_q.last <= dec_beat_last;
-      comb_q.resp <= burst_resp;
-    end else if (beat_take) begin
-      comb_q <= comb_new;
     end
   end
+
+  // A burst that wrote nothing still closes with one entry for its response
+  assign push_cont = closing_q ? cont_q[close_sel] : cont_q[beat_cont];
+
+  assign word_in = '{
+          table_sel: push_cont.table_sel,
+          word: push_cont.word,
+          lane: push_cont.lane,
+          data: push_cont.data,
+          be: push_cont.be,
+          access : !closing_q || (cont_valid_q != '0),
+          full:
+          (
+          push_cont.be & needed_bytes(push_cont.table_sel)
+          ) ==
+          needed_bytes
+          (
+              push_cont.table_sel
+          ),
+          last: closing_q && close_final,
+          resp: close_resp_q,
+          id: close_id_q
+      };
 
   // ==========================================================================
   // Word queue
@@ -288,18 +344,6 @@ module pb_table_port_wr
   logic [1:0] word_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign word_in = '{
-          table_sel: comb_q.table_sel,
-          word: comb_q.word,
-          lane: comb_q.lane,
-          data: comb_q.data,
-          be: comb_q.be,
-          access : comb_q.access,
-          full: (comb_q.be & needed_bytes(comb_q.table_sel)) == needed_bytes(comb_q.table_sel),
-          last: comb_q.last,
-          resp: comb_q.resp,
-          id: comb_q.id
-      };
 
   pb_fifo #(
       .WIDTH($bits(word_t)),
@@ -307,7 +351,7 @@ module pb_table_port_wr
   ) u_word_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (comb_flush),
+      .push     (word_push),
       .push_data(word_in),
       .full     (word_full),
       .pop      (word_pop),
