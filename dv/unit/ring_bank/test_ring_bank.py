@@ -342,6 +342,22 @@ async def test_clear_and_stage(dut):
                         [bench.contribution(bench.neuron(word, lane), bench.random_weight(), 0, 16) for lane in lanes]
                     )
 
+        # A back-to-back burst of delay-16 charge that spans the Clear of its
+        # word, on one neuron, on its neighbours and on the next word.
+        burst_word = bench.random.randrange(RING_WORDS - 1)
+        burst_neuron = bench.neuron(burst_word)
+
+        def burst_across_clear(bench):
+            if bench.model.phase and bench.clear_cycles and bench.clear_cycles[burst_word] - 20 == bench.cycle:
+                burst = []
+                for index in range(48):
+                    if index % 3 == 2:
+                        target = bench.neuron(burst_word + index % 2)
+                    else:
+                        target = burst_neuron
+                    burst.append(bench.contribution(target, bench.random_weight(), 0, 16))
+                bench.inject(burst)
+
         def after_walk(bench):
             if bench.model.phase and bench.model.walk_done and bench.random.random() < 0.3:
                 bench.inject([bench.contribution(bench.neuron(RING_WORDS - 1), bench.random_weight(), 0, 16)])
@@ -356,7 +372,8 @@ async def test_clear_and_stage(dut):
                 word = min(RING_WORDS - 1, max(0, bench.model.clear_pointer + bench.random.randint(-2, 1)))
                 bench.read_queue.append(ReadRequest(bench.step % NUM_SLOTS, word, False))
 
-        bench.hooks += [inject_at_clear, after_walk, after_increment, read_near_pointer, walk_traffic(0.1)]
+        bench.hooks += [inject_at_clear, burst_across_clear, after_walk, after_increment, read_near_pointer]
+        bench.hooks.append(walk_traffic(0.1))
         await bench.step_once(gap=bench.random.randint(4, 40))
         await bench.cycles(20)
         bench.hooks.clear()
