@@ -133,3 +133,61 @@ synth-read:
 	    || { cat $(ELAB_DIR)/elab.log; exit 1; }
 	@! grep -vE '$(ELAB_QUIET_LINES)' $(ELAB_DIR)/elab.log || { echo "unexpected lines in the log" >&2; exit 1; }
 	@grep -q '"end": "pass"' $(ELAB_DIR)/run.json
+
+# ============================================================================
+# Synthesis
+# ============================================================================
+# The slow-corner RVT cells and the macro views are read in place from the
+# platform. The macros come last because the first library sets the time
+# unit, and the cells barred here are the ones the layout flow bars.
+SYNTH_DIR       ?= build/synth
+SYNTH_TOP       ?= pb_core
+SYNTH_RESET     ?= rst_n
+SYNTH_FILELISTS ?= rtl/pb_core.f
+SYNTH_DEFINES   ?= PB_MACROS
+SYNTH_SDC       ?= syn/pb_core.sdc
+SYNTH_THREADS   ?= 2
+SYNTH_PATHS     ?= 10
+SYNTH_LIB_DIR    = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_LIBS       = $(addprefix $(SYNTH_LIB_DIR)/asap7sc7p5t_, \
+                     AO_RVT_SS_nldm_211120.lib.gz \
+                     INVBUF_RVT_SS_nldm_220122.lib.gz \
+                     OA_RVT_SS_nldm_211120.lib.gz \
+                     SEQ_RVT_SS_nldm_220123.lib \
+                     SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYNTH_MACRO_LIBS = $(foreach macro,$(ELAB_MACROS),$(SYNTH_LIB_DIR)/$(macro).lib)
+SYNTH_DONT_USE   = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+FILES_NEEDED    += $(SYNTH_LIBS)
+
+# Macros by unit, as instance pattern, cell and count: 2 axon, 24 synapse,
+# 68 ring and 4 neuron state macros, 98 in all
+SYNTH_MACROS = u_ingress.*              fakeram7_2048x39   2 \
+               u_syn_fetch.*            fakeram7_2048x39   24 \
+               g_bank*.u_ring_bank.*    fakeregfile_128x64 68 \
+               g_bank*.u_neuron_lane.*  fakeram_256x128    4
+
+# The run fails on a non-zero exit, on a run record that does not end in
+# pass, and in the script on a macro count or a flop array over the limit.
+.PHONY: synth-netlist
+synth-netlist:
+	@mkdir -p $(SYNTH_DIR)
+	@rm -f $(SYNTH_DIR)/run.json
+	gatesyn --no-guess --run-record $(SYNTH_DIR)/run.json $(ROOT)/tools/synth.tcl \
+	    -top '$(SYNTH_TOP)' \
+	    -reset '$(SYNTH_RESET)' \
+	    -filelists '$(SYNTH_FILELISTS)' \
+	    -defines '$(SYNTH_DEFINES)' \
+	    -sdc '$(SYNTH_SDC)' \
+	    -libs '$(SYNTH_LIBS)' \
+	    -macro_libs '$(SYNTH_MACRO_LIBS)' \
+	    -dont_use '$(SYNTH_DONT_USE)' \
+	    -macros '$(SYNTH_MACROS)' \
+	    -threads $(SYNTH_THREADS) \
+	    -paths $(SYNTH_PATHS) \
+	    -out $(SYNTH_DIR) \
+	    > $(SYNTH_DIR)/synth.log 2>&1 \
+	    || { tail -n 40 $(SYNTH_DIR)/synth.log; exit 1; }
+	@grep -q '"end": "pass"' $(SYNTH_DIR)/run.json
+	@grep -h 'FLOW-040' $(SYNTH_DIR)/synth.log
+	@cat $(SYNTH_DIR)/results.rpt $(SYNTH_DIR)/macros.rpt
+	@head -n $(SYNTH_PATHS) $(SYNTH_DIR)/endpoints.rpt
