@@ -61,6 +61,13 @@ elab:
 	$(TALLY)
 
 # ============================================================================
+# Synthesis
+# ============================================================================
+# Full-size netlist and timing at the slow corner, reports in build/synth
+.PHONY: synth
+synth: synth-netlist
+
+# ============================================================================
 # Mutants
 # ============================================================================
 # A unit's mutants run here from the landing in which its own tests pass.

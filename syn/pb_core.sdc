@@ -1,0 +1,51 @@
+# ============================================================================
+# pb_core.sdc : pb_core timing constraints, 400 MHz
+# ============================================================================
+
+# ASAP7 Liberty times are in picoseconds and loads in femtofarads.
+
+# ============================================================================
+# Clock
+# ============================================================================
+set clock_period 2500
+
+create_clock -name clk -period $clock_period [get_ports clk]
+
+# ============================================================================
+# Port budget
+# ============================================================================
+# The tile's neighbours (mesh router, AXI and APB fabric, barrier controller)
+# are assumed to use 70 % of the cycle on their side of every port, so each
+# port keeps 30 % of the period for the wire and the logic outside pb_core.
+# The minimum delays stand for the shortest clock-to-output and wire of a
+# neighbouring flop, so the hold of the first and last flops inside is
+# checked against a realistic early edge rather than zero.
+set port_max_delay [expr {0.30 * $clock_period}]
+set port_min_delay 40
+
+set data_inputs  [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+set data_outputs [all_outputs]
+
+set_input_delay  -clock clk -max $port_max_delay $data_inputs
+set_input_delay  -clock clk -min $port_min_delay $data_inputs
+set_output_delay -clock clk -max $port_max_delay $data_outputs
+set_output_delay -clock clk -min $port_min_delay $data_outputs
+
+# ============================================================================
+# Reset
+# ============================================================================
+set_input_delay -clock clk -max $port_max_delay [get_ports rst_n]
+set_input_delay -clock clk -min $port_min_delay [get_ports rst_n]
+
+# The reset net reaches every control flop with no buffer tree until
+# placement, so its recovery and removal times mean nothing before then. Its
+# paths are cut until the layout sets PB_TIME_RESET=1 once the tree is built.
+if {![info exists ::env(PB_TIME_RESET)] || $::env(PB_TIME_RESET) != 1} {
+  set_false_path -from [get_ports rst_n]
+}
+
+# ============================================================================
+# Port drive and load
+# ============================================================================
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 2.0 $data_outputs
