@@ -81,7 +81,6 @@ class PbEnv:
         # Scoreboard state
         self.drain_done = False
         self.stepping = False
-        self.in_step_request = False
         self.accepted = []
         self.outcomes = {pm.ACCEPTED: 0, pm.LATE: 0, pm.OUT_OF_WINDOW: 0}
         self.spikes_this_step = []

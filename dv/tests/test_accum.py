@@ -250,3 +250,25 @@ async def accum_reset_mid_traffic(dut):
     env.send_events([(rng.randrange(8), rng.choice((0, 0xFFFF))) for _ in range(40)])
     await env.check_all(ring_neurons=POOL, neurons=[])
     await env.finish()
+
+
+# ============================================================================
+# Ring bank model case R-5, two writes to one word a few cycles apart
+# ============================================================================
+@cocotb.test()
+async def accum_case_r5_spacing(dut):
+    env = PbEnv(dut)
+    await env.start()
+    await env.load_lists({
+        0: (64, [(0, 1, 1)]),
+        1: (70, [(4, 1, -2)]),
+        2: (80, [(1, 2, 1), (2, 2, 1), (3, 2, 1)]),
+        3: (90, [(5, 2, 1)]),
+    })
+
+    # Fillers go to the other banks, so the bank 0 operations are k apart
+    for gap in range(8):
+        events = [(0, 0)] + [(2 if index % 2 else 3, 0) for index in range(gap)] + [(0, 0), (1, 0)]
+        env.send_events(events * 2)
+    await env.check_all(neurons=[], ring_neurons=range(8))
+    await env.finish()

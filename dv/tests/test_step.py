@@ -397,3 +397,109 @@ async def step_protocol_and_step_writes(dut):
     await env.write_offset(0xFFC, 1, error=True)
     cover_error("apb_unmapped")
     await env.finish()
+
+
+# ============================================================================
+# Counterexamples of the step protocol model
+# ============================================================================
+@cocotb.test()
+async def step_case_s1_ahead_then_late(dut):
+    env = PbEnv(dut)
+    await start_with_neurons(env, {p: TRANSPARENT for p in range(16)}, {n: (0, 0, 0) for n in ALL})
+    await env.load_lists({0: (40, [(9, 1, 5)]), 1: (50, [(9, 2, 7), (13, 1, -3)])})
+    await env.write_step(16)
+    env.send_events([(0, 16), (1, 15)])
+    await env.check_all(neurons=[], ring_neurons=range(16))
+    env.check(env.model.counters["late"] == 1, "model does not see event B as late")
+    await step_with_traffic(env)
+    await env.check_all(neurons=range(16), ring_neurons=range(16))
+    await env.finish()
+
+
+@cocotb.test()
+async def step_case_s2_epoch_pair(dut):
+    env = PbEnv(dut)
+    profiles = {p: QUIET for p in range(16)}
+    profiles[1] = Profile(0, 80, 0, 0)
+    states = {n: (0, 0, 0) for n in ALL}
+    states[21] = (0, 0, 1)
+    await start_with_neurons(env, profiles, states)
+    await env.load_lists({0: (300, [(21, 1, 40), (21, 1, 41)]), 1: (310, [(21, 16, 95)])})
+
+    # Neuron 21 fires at step 0 on 81 and at step 16 on 95, never between
+    env.send_events([(0, 0xFFFF), (1, 0)])
+    for _ in range(17):
+        await step_with_traffic(env)
+    await env.check_all(neurons=range(32), ring_neurons=range(32))
+    await env.finish()
+
+
+@cocotb.test()
+async def step_case_s3_delay16_tag_n_minus_1(dut):
+    env = PbEnv(dut)
+    profiles = {p: QUIET for p in range(16)}
+    profiles[2] = Profile(0, 60, 0, 0)
+    states = {n: (0, 0, 0) for n in ALL}
+    states[6] = (0, 0, 2)
+    await start_with_neurons(env, profiles, states)
+    await env.load_lists({3: (1234, [(6, 16, 60)])})
+
+    # Due at step 15 only, so neuron 6 fires there and nowhere else
+    env.send_events([(3, 0xFFFF)])
+    await env.check_all(neurons=[], ring_neurons=range(8))
+    for _ in range(17):
+        await step_with_traffic(env)
+    fired = [step for step, spikes, _ in env.step_log if spikes]
+    env.check(fired == [15], f"spikes in steps {fired}, the model expects step 15 only")
+    await env.check_all(neurons=range(8), ring_neurons=range(8))
+    await env.finish()
+
+
+@cocotb.test()
+async def step_case_s4_drain_waits(dut):
+    env = PbEnv(dut)
+    rng = env.random
+    profiles = {p: QUIET for p in range(16)}
+    profiles[3] = Profile(0, 1, 0, 0)
+    states = {n: (0, 0, 0) for n in ALL}
+    for neuron in (1, 2045):
+        states[neuron] = (0, 0, 3)
+    await start_with_neurons(env, profiles, states)
+
+    # A backlog into bank 1 holds the tag N-1 entries in its queue
+    backlog = [(1 + 4 * rng.randrange(512), 3, 1) for _ in range(512)]
+    await env.load_lists({0: (5000, backlog), 1: (6000, [(1, 1, 1), (2045, 1, 1)])})
+    env.send_events([(0, 0xFFFF)] * 4 + [(1, 0xFFFF)])
+    await step_with_traffic(env)
+    await env.check_all(neurons=ALL, ring_neurons=ALL)
+    await env.finish()
+
+
+# ============================================================================
+# Counterexamples of the ring bank model, swept over the Clear of word 0
+# ============================================================================
+@cocotb.test()
+async def step_case_ring_clear_alignment(dut):
+    env = PbEnv(dut)
+    await start_with_neurons(env, {p: TRANSPARENT for p in range(16)}, {n: (0, 0, 0) for n in ALL})
+
+    # Neuron 0 is lane 0 of word 0 and neuron 4 lane 1, both in bank 0
+    await env.load_lists({
+        0: (100, [(0, 16, 1)]),
+        1: (110, [(0, 16, 1), (4, 16, -2)]),
+        2: (120, [(0, 1, 1)]),
+        3: (130, [(4, 16, 1), (0, 16, 1), (0, 16, 1)]),
+    })
+    for offset in range(0, 48, 3):
+        step = env.model.step
+        env.send_events([(2, step - 1)])
+        await env.wait_events_sent()
+        handshake = cocotb.start_soon(env.barrier.step())
+        await wait_cycles(env, offset)
+        env.send_events([(0, step), (1, step), (3, step), (0, step)][: 1 + offset % 4])
+        await handshake
+        await env.check_all(neurons=[], ring_neurons=range(8))
+    for _ in range(16):
+        await step_with_traffic(env)
+    await env.check_all(neurons=range(8), ring_neurons=range(8))
+    await env.finish()
