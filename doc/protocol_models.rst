@@ -1,0 +1,431 @@
+==============================================
+Phoebe-SNN neuron engine: protocol models
+==============================================
+
+.. sectnum::
+
+The timestep protocol and the ring bank pipeline were model-checked in Murphi
+before their RTL was written. Two models cover them. ``murphi/step_protocol.m``
+treats the step handshake, the tag window and the epoch drain as messages
+between the barrier controller, the event sources and the tile.
+``murphi/ring_bank.m`` follows one ring bank cycle by cycle, with its 16 slot
+macros, the wrap stage, the accumulate pipeline, forwarding, combining and the
+Clear walk. Both run at the smallest size at which requests collide, and
+``make model`` checks both (section 3).
+
+The decisions in sections 1.4 and 2.4 are binding on the RTL of
+``pb_step_seq``, ``pb_ingress`` and ``pb_ring_bank``. Each counterexample in
+sections 1.5 and 2.5 is a test case for the testbench. Each was found by a
+run of the model with one rule taken out or changed (for case S-1, with a
+stricter property), and the models as committed pass.
+
+Step protocol model
+===================
+
+Model
+-----
+
+The controller runs the four-phase ``step_req``/``step_done`` handshake and
+raises ``step_req`` for step N+1 only when every event tagged N has been
+offered to the ingress port (the barrier contract). It can also lower
+``step_req`` and raise it again before ``step_done`` has fallen, which is the
+error case of the handshake. Each level change of ``step_req`` and
+``step_done`` is a message, and a message that the receiving state does not
+expect is an error.
+
+Two sources send events. The fast source sees each new ``step_req`` at once,
+the slow one some time later. Each sends tags one below, equal to or one above
+its own view of the step, as far as the barrier contract allows, so the tile
+sees tags N-1, N and N+1, including events tagged above the barrier step
+(events *ahead* of the barrier).
+
+The tile classifies each event at the port against N, counts it in the
+in-flight counter of its epoch, replaces it by its list length at the axon
+lookup and retires each contribution when its ring or stage write is
+performed, two at a time when a combined pair is written. The drain, the one
+Clear of the phase, the increment of N, the egress and ``step_done`` follow
+the timestep protocol of the interface specification.
+
+Size and what is left out
+-------------------------
+
+The model is reduced as listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - In the model
+   * - Step numbers
+     - Held relative to N. When N increments every stored tag, slot and the
+       barrier step move down by one and the parity of N flips, so the epoch
+       bits are reused as in the RTL. Slots are computed modulo 16.
+   * - Axon lists
+     - Empty, one delay-16 entry, or two delay-1 entries, all to one neuron
+   * - Queues
+     - One event per source in flight to the port, a 1-entry ingress queue,
+       one list in the fetch, a 2-entry bank queue
+   * - Ring
+     - One word. The phase is one Clear, and the ring is represented by the
+       step at which each target is next read.
+   * - Egress
+     - At most one spike per step, taken by the mesh at any time
+
+The model leaves out charge values and their order (section 2 covers them),
+the STEP register write, CTRL.ENABLE, the ring sweep, reset, list errors, and
+contributions with delays other than 1 and 16.
+
+Properties
+----------
+
+The properties checked are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Check
+   * - Drain before read
+     - When the phase reads slot N mod 16, no accepted event or contribution
+       tagged N-1 is in the ingress queue, the fetch or the bank queue.
+   * - Slot of the due step
+     - Every written contribution lands in slot (tag + delay) mod 16, and that
+       slot (or the stage, which the next Clear moves into it) is next read
+       at exactly the due step. No contribution is still in flight when N
+       passes its due step.
+   * - Stage
+     - The stage takes only charge due at N+16 and is empty when N
+       increments.
+   * - Window
+     - An event that meets the barrier contract is dropped only if an event
+       ahead of the barrier was accepted since N last changed.
+   * - Combining
+     - A combined pair has one due step.
+   * - Counters
+     - Each epoch counter equals the events and contributions of that epoch
+       in flight, and never underflows at lookup or retirement.
+   * - Handshake
+     - No unexpected message. ``step_done`` rises only after N has passed the
+       requested step, and spikes carry the step of their phase.
+   * - Progress
+     - From every reachable state the controller can again see ``step_done``
+       high, so no step hangs and the barrier keeps advancing (liveness), and
+       no state is without a successor.
+
+Decisions
+---------
+
+The model required the decisions below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 94
+
+   * - #
+     - Decision
+   * - S1
+     - The drain of step N completes once the counter of epoch (N-1) mod 2 is
+       zero while the step is in its drain. Completion is held until N
+       changes, and events tagged N-1 are late from then on, even if the
+       counter is zero again later.
+   * - S2
+     - A contribution is retired when its ring or stage write is performed,
+       and a combined operation retires all its members in that cycle. An
+       event with an empty list retires at the axon lookup.
+   * - S3
+     - A rise of ``step_req`` while ``step_done`` is still high is not
+       discarded. The level is sampled again once ``step_done`` has fallen,
+       and if it is still high a new step starts. Discarding the rise would
+       leave the controller waiting for a ``step_done`` that never rises.
+   * - S4
+     - The rule that no event tagged N-1 is accepted after an event tagged N
+       since N changed is kept. The model passes with and without it, because
+       under the barrier contract no event tagged N-1 follows an event tagged
+       N unless a source is ahead of the barrier. It is the only rule that
+       drops an event which meets the contract (case S-1), so the
+       specification must also require that no event tagged N is offered to
+       a tile before ``step_req`` for step N has risen somewhere on the chip.
+   * - S5
+     - Combining requires the same slot and the same epoch (case S-2).
+   * - S6
+     - A delay-16 contribution goes to the stage only if its epoch equals
+       N mod 2 (case S-3). One tagged N-1 goes to slot (N-1) mod 16.
+
+Counterexamples
+---------------
+
+The cases below were found with the rule named in the first column taken out.
+Step numbers are absolute, and the tile starts with N = 0 after step 15 has
+completed, with ``step_req`` low.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 14 45 35
+
+   * - #
+     - Rule removed
+     - Stimulus
+     - Expected outcome
+   * - S-1
+     - none (property without the ahead exception)
+     - With ``step_req`` low, offer event A tagged 0 (ahead of the barrier),
+       then event B tagged 15 with any list.
+     - A is accepted in epoch 0. B is dropped as late and counted in
+       CNT_LATE, ERROR.LATE is set, and no contribution of B reaches the
+       ring.
+   * - S-2
+     - epoch in combining
+     - With ``step_req`` low, offer an event tagged 15 whose list has two
+       delay-1 entries for neuron n, then an event tagged 0 with one delay-16
+       entry for n, so that the three entries meet in the bank queue. Raise
+       ``step_req``.
+     - The delay-1 weights (combined or not) are in the charge of n at
+       step 0. The delay-16 weight goes to the stage, is absent from step 0
+       and appears at step 16.
+   * - S-3
+     - epoch in the stage rule
+     - With ``step_req`` low, offer an event tagged 15 with one delay-16 entry
+       for neuron n. Run steps 0 to 15.
+     - The weight lands in slot 15, the stage stays zero, and the weight
+       is in the charge of n at step 15 only.
+   * - S-4
+     - drain on epoch N mod 2
+     - With ``step_req`` low, offer an event tagged 15 with a delay-1 entry
+       for neuron n, hold the datapath with bank backpressure, and raise
+       ``step_req`` while the event is still in the ingress queue.
+     - The phase of step 0 starts only after the entry has been written, and
+       the weight is in the charge of n at step 0.
+
+Ring bank model
+===============
+
+Model
+-----
+
+The model holds the 16 slot macros and the wrap stage of one bank at full
+count, with the mapping of the full bank: slot s is macro s, and local neuron
+i is lane i mod 2 of word i / 2. Each cycle the router may
+deliver contributions into the bank queue, and the sequencer may issue the
+next Clear or, with every word cleared, increment N. The accumulate lane and
+the Clear have five stages (issue, macro read, read data, modify, macro write)
+and keep the three latest written words for forwarding. A macro read returns
+the content before any write of the same cycle.
+
+An accumulate takes the queue head, combined with the next entry when it has
+the same slot, neuron and epoch, as one clamp triple. Its target is decided at
+issue: the stage for a delay-16 contribution whose epoch is N mod 2 and whose
+word the clear pointer has not passed, else its slot. The modify stage takes
+the newest of the three older writes to the same macro and word, else the read
+data. The Clear of word w reads slot N mod 16 and the stage, hands the slot
+word to the lane and writes the stage word into the slot and zero into the
+stage.
+
+The abstract ring is updated at dispatch with one saturating add at a time,
+keyed by due step. Every cell of the model carries, beside its charge, the
+number of contributions applied to it, which forwarding and the Clear carry
+like data.
+
+Size and what is left out
+-------------------------
+
+The model is reduced as listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - In the model
+   * - Words and lanes
+     - 2 words of 2 lanes. Contributions address three neurons, both lanes of
+       word 0 and one lane of word 1.
+   * - Charge
+     - -2 to +2 with saturation at both rails, weights +1 and -2
+   * - Contributions
+     - 3 per run, each tagged N-1 with delay 1 or tagged N with delay 16
+   * - Router
+     - Up to two contributions a cycle, two only for one neuron, into a
+       3-entry queue with credits
+   * - Combining
+     - Up to 2 entries
+   * - Steps
+     - The phase of one step and the increment of N. Tag N-1 contributions
+       stop at the first Clear, as the drain guarantees.
+   * - Clear cadence
+     - Any cycle, which includes one Clear every four cycles
+
+The model leaves out the sweep, ring reads, contributions to slots other than
+N mod 16 (delay 1 tagged N, delay 16 tagged N-1), which never meet a Clear
+and forward like the ones modelled, and more than one increment of N. The
+hand-off to the lane and the increment rule are checked for one phase only.
+
+Properties
+----------
+
+The properties checked are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Check
+   * - Exactly once, in order
+     - With nothing queued or in flight, every slot word and the stage equal
+       the abstract ring, charge and applied count. For slot N mod 16 the
+       slot holds the charge due at N until its Clear and the charge due at
+       N+16 after it, and the stage holds the charge due at N+16 until the
+       Clear and zero after it.
+   * - Hand-off
+     - Each lane of the slot word that a Clear hands over equals the abstract
+       charge due at step N.
+   * - Clear slot read
+     - No write to the slot word of a Clear is in flight when it reads.
+   * - Ports
+     - No two reads and no two writes of one macro in one cycle.
+   * - Stage
+     - Every stage word is zero when N increments.
+   * - Progress
+     - From every reachable state the bank can write every queued
+       contribution and complete the phase (liveness).
+
+The run also reaches each of these cover points: a combined pair, forwarding
+from each of the three older writes, a Clear taking the stage word from an
+accumulate, an accumulate taking the slot word from a Clear, an accumulate
+waiting for a Clear, delay-16 charge in the stage at its Clear, and saturation
+at both rails.
+
+Decisions
+---------
+
+The model required the decisions below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 94
+
+   * - #
+     - Decision
+   * - R1
+     - The stage-or-slot decision is taken at issue, in the cycle in which the
+       accumulate actually issues. An entry that waits is decided again.
+   * - R2
+     - The clear pointer counts the Clears issued in the current phase and
+       steps in the cycle of the Clear issue. A word is passed once its Clear
+       has issued. An accumulate to slot N mod 16 or the stage in the cycle
+       of a Clear issue waits one cycle and then goes to the slot, because the
+       pointer has passed its word (case R-6).
+   * - R3
+     - The modify stage uses the newest of the three older writes to the same
+       macro and word: the operations one, two and three issue cycles ahead.
+       The third writes in the cycle of the reader's macro read, so the read
+       data of that cycle is never used for that word (case R-5).
+   * - R4
+     - A Clear forwards as a reader of the stage word (case R-2) and as a
+       writer of the slot word, with its forwarded stage word as the value
+       (case R-1). Its slot read needs no forwarding, and its zero write to
+       the stage is not a forwarding source, because of R5.
+   * - R5
+     - N increments only after the last Clear of the phase has written, that
+       is, with no Clear in the macro read, read data, modify or write stage
+       (case R-3). The lanes meet this because the last lane reports after it
+       has received the last charge word, but the bank checker must assert
+       it.
+   * - R6
+     - Combining groups only entries present in the queue at issue, with the
+       same slot, neuron and epoch (case R-4). The composed triple gives the
+       same charge as the members added one at a time.
+   * - R7
+     - The first Clear of a phase may issue in the cycle in which the last
+       write of tag N-1 is in the write stage, because the Clear reads one
+       cycle later.
+
+Counterexamples
+---------------
+
+The cases below were found with the rule named in the first column taken out
+or changed. Cycle 0 is the first cycle of the case, and a contribution that
+enters the bank queue in cycle c can issue in cycle c+1. Neuron n is lane 0 of
+word 0, the ring starts at zero, and no step is in its phase at cycle 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 14 45 35
+
+   * - #
+     - Rule removed
+     - Stimulus
+     - Expected outcome
+   * - R-1
+     - Clear as forwarding writer of the slot word
+     - Cycle 0: delay-16 contribution +1 tagged N for n. It issues in
+       cycle 1 to the stage. Cycle 2: the Clear of word 0 issues, and a
+       second delay-16 contribution +1 for n enters the queue. It issues in
+       cycle 3 to slot N mod 16 and reads the slot before the Clear writes
+       it in cycle 6.
+     - Slot N mod 16 holds +2 for n, the stage holds 0, and n's charge at
+       step N+16 is +2.
+   * - R-2
+     - Clear stage read forwarding
+     - Cycle 0: delay-16 contribution +1 tagged N for n. It issues in
+       cycle 1 to the stage and writes it in cycle 5. The Clear of word 0
+       issues in cycle 2 and reads the stage in cycle 3.
+     - Slot N mod 16 holds +1 for n after the Clear, and the stage holds 0.
+   * - R-3
+     - N increments after the last Clear has written
+     - Cycle 0: delay-16 contribution +1 tagged N for n, issued in cycle 1 to
+       the stage. The Clears of words 0 and 1 issue in cycles 3 and 4, and
+       the phase ends in cycle 5.
+     - N increments no earlier than cycle 9, the stage is zero at that
+       point, and slot N mod 16 holds +1 for n.
+   * - R-4
+     - epoch in combining
+     - Cycle 0: two contributions +1 for n enter the queue together, first
+       tagged N-1 with delay 1, then tagged N with delay 16.
+     - Two operations issue, in cycles 1 and 2. The Clear of step N hands +1
+       for n, and +1 is left for step N+16.
+   * - R-5
+     - third forwarding source
+     - Cycle 0: contribution +1 tagged N-1 with delay 1 for n, issued in
+       cycle 1. Cycle 3: the same again, issued in cycle 4, whose macro read
+       in cycle 5 meets the first write.
+     - Slot N mod 16 holds +2 for n.
+   * - R-6
+     - accumulate waits for a Clear
+     - Cycle 0: delay-16 contribution +1 tagged N for n. In cycle 1 the Clear
+       of word 0 issues.
+     - The accumulate issues in cycle 2 to slot N mod 16. Slot N mod 16
+       holds +1 for n, and the stage holds 0.
+
+Running the models
+==================
+
+``make model`` generates each verifier with rumur 2025.02.02 (stuck-state
+deadlock detection, two threads), compiles it with ``-O2 -mcx16`` and runs
+the two models one after the other. It fails on any error, a time-out of 300
+seconds per model, or a log without the verifier's verdict. It runs outside
+CI, and its output goes to ``build/murphi``. The last runs gave the results
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 20 25
+
+   * - Model
+     - States
+     - Rules fired
+     - Run time
+   * - ``step_protocol.m``
+     - 2,692,512
+     - 13,308,380
+     - 60 s
+   * - ``ring_bank.m``
+     - 796,724
+     - 1,530,911
+     - 170 s
+
+Most of the ring bank run time is the liveness proof, which runs on one
+thread after the search. The variants that produced the counterexamples are
+not part of ``make model``.
