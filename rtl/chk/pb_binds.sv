@@ -257,3 +257,32 @@ bind pb_bank_router pb_bank_router_chk u_pb_bank_router_chk (
     .head_valid        (head_valid),
     .head_q            (head_q)
 );
+
+bind pb_step_seq pb_step_seq_chk u_pb_step_seq_chk (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .step_req                (step_req),
+    .step_done               (step_done),
+    .seq_step                (seq_step),
+    .seq_step_change         (seq_step_change),
+    .seq_step_inc            (seq_step_inc),
+    .seq_ingress_drain_done  (seq_ingress_drain_done),
+    .seq_ingress_dispatch_en (seq_ingress_dispatch_en),
+    .seq_phase_start         (seq_phase_start),
+    .seq_sweep_start         (seq_sweep_start),
+    .lane_seq_done           (lane_seq_done),
+    .regs_seq_enable         (regs_seq_enable),
+    .regs_seq_ring_clear     (regs_seq_ring_clear),
+    .regs_seq_step_wr        (regs_seq_step_wr),
+    .regs_seq_profile_pending(regs_seq_profile_pending),
+    .seq_regs_phase_busy     (seq_regs_phase_busy),
+    .seq_regs_stepping       (seq_regs_stepping),
+    .seq_regs_sweep_busy     (seq_regs_sweep_busy),
+    .seq_regs_ring_clear_err (seq_regs_ring_clear_err),
+    .seq_regs_step_wr_err    (seq_regs_step_wr_err),
+    .seq_regs_step_req_err   (seq_regs_step_req_err),
+    .inflight_q              (inflight_q),
+    .inflight_add            (inflight_add),
+    .inflight_sub            (inflight_sub),
+    .early_drop_q            (early_drop_q)
+);

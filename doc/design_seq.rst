@@ -1,0 +1,171 @@
+Step sequencer
+==============
+
+The sequencer (``pb_step_seq``) answers the barrier handshake, keeps the step
+number N and the two per-epoch in-flight counters, decides when the ring is
+drained, starts the neuron phase and the ring sweep, and reports status and
+events to the registers. It is a small state machine with flop counters and
+holds no memory.
+
+Step state machine
+------------------
+
+A step passes through the states listed below. Every output that the other
+units see is a register.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 44 42
+
+   * - State
+     - Meaning
+     - Leaves when
+   * - IDLE
+     - No step in progress
+     - ``step_req`` is high, ENABLE is set, no sweep runs and no STEP write
+       is presented in the same cycle
+   * - DRAIN
+     - The request is acted on. STATUS.STEPPING is set from the first cycle
+       of this state
+     - The counter of epoch ``(N - 1) mod 2`` is zero and no event of that
+       epoch is accepted in the same cycle
+   * - HOLD
+     - Drained, a profile commit is pending
+     - ``regs_seq_profile_pending`` is low
+   * - PHASE
+     - The lanes and banks run the phase (``seq_regs_phase_busy``)
+     - Every lane has reported ``lane_seq_done``
+   * - FINISH
+     - N has been incremented, the egress is still sending
+     - ``egress_seq_done`` has been seen since the phase start
+   * - DONE
+     - ``step_done`` is high
+     - ``step_req`` is sampled low, or after one cycle if the request was
+       dropped early
+
+The drain is evaluated from the first DRAIN cycle, so a step whose previous
+epoch is already empty goes from the request to the phase start in two cycles.
+``seq_phase_start`` is a one-cycle pulse in the first PHASE cycle, and
+``seq_regs_phase_busy`` is high from that cycle to the cycle of the last lane
+state write, inclusive. The lanes report ``lane_seq_done`` in lockstep. Each
+report is latched, so a lane that finished early cannot hang the phase, and the
+checker asserts the lockstep.
+
+The egress result is latched for the same reason. It can only arrive after the
+lanes have finished, because the last map word is complete only after the last
+lane result.
+
+In-flight counters and drain
+----------------------------
+
+Each epoch has an 18-bit counter. The updates in one cycle are added together
+before the register is written, as listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Source
+     - Change to the counter of the given epoch
+   * - ``ingress_seq_accept``
+     - plus one
+   * - ``ingress_seq_lookup`` with ``ingress_seq_lookup_length``
+     - plus the length, minus one
+   * - ``bank_seq_retire[b][e]``
+     - minus the count, for each of the banks
+
+The drain and retirement rules follow decisions S1 and S2 of *Phoebe-SNN neuron
+engine: protocol models*, section 1.4. The counter register lags the acceptance
+by one cycle. The drain test therefore also requires that no event of the
+drained epoch is accepted in the same cycle. Lookups and retirements need no
+such term, because they cannot make a zero counter non-zero. From the cycle after the drain, ``seq_ingress_drain_done``
+makes the ingress drop events tagged N-1 as late, so the counter of the drained
+epoch stays at zero through the phase. The flag falls in the cycle in which
+``seq_step_change`` is high.
+
+``seq_regs_retired`` is the sum of all retirements of the previous cycle, from
+0 to 32.
+
+Step number
+-----------
+
+N increments at the end of the cycle in which the last lane reports, and
+``seq_step_inc`` and ``seq_step_change`` are high in the first cycle that shows
+the new value. The banks return their clear pointers on ``seq_step_inc``. A
+STEP write is taken only in IDLE. It sets N at once and raises
+``seq_step_change`` alone, even when the value is unchanged, so the ingress
+forgets that it has seen an event tagged N. A STEP write in any other state is
+ignored and pulses ``seq_regs_step_wr_err``. A request in the same cycle as a
+STEP write waits one cycle, so the drain always uses the new N.
+
+Barrier handshake errors
+------------------------
+
+``step_req`` is sampled every cycle, and its edges are compared with
+``step_done``. The two protocol errors are handled as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Handling
+   * - ``step_req`` falls while ``step_done`` is low
+     - ``seq_regs_step_req_err`` pulses. If a step is in progress it
+       completes, and ``step_done`` is then high for one cycle only.
+   * - ``step_req`` rises while ``step_done`` is high
+     - ``seq_regs_step_req_err`` pulses. The edge is ignored, but the level
+       is not (decision S3 of the protocol models, section 1.4). If
+       ``step_req`` is still high when IDLE is reached, it is a new request.
+
+Note that a request that falls before it was acted on (while ENABLE is clear or
+a sweep runs) is also reported as a protocol error, and no step runs.
+
+Ring sweep and ring clear
+-------------------------
+
+The banks start a sweep by themselves after reset. The sequencer holds its own
+armed flag from reset until a bank reports ``bank_seq_sweep_busy``, so no
+request is acted on in the cycles before the banks raise their flags.
+STATUS.SWEEP_BUSY is the armed flag or any bank busy flag.
+
+``seq_ingress_dispatch_en`` is high while no sweep runs and either ENABLE is set
+or a step is in progress. Dispatch continues through a step in which ENABLE is
+cleared, because the drain of that step can depend on events tagged N-1 that
+are still queued, and a step that has started must complete.
+
+A ring clear is acted on only in IDLE, with ENABLE clear in the same write, both
+counters zero and no event accepted in the same cycle. It then pulses
+``seq_sweep_start`` in the next cycle and arms the sweep flag. A ring clear
+during a sweep that is already running is taken without a second start. In
+every other case ``seq_regs_ring_clear_err`` pulses and nothing else happens.
+
+Status
+------
+
+The status levels and pulses given to the registers are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Signal
+     - Meaning
+   * - ``seq_regs_stepping``
+     - State other than IDLE
+   * - ``seq_regs_phase_busy``
+     - Phase start to the last lane state write, inclusive
+   * - ``seq_regs_idle``
+     - IDLE, no sweep, both counters zero and no acceptance, one cycle late
+   * - ``seq_regs_sweep_busy``
+     - Sweep armed or running
+   * - ``seq_regs_step_done``
+     - Pulse in the cycle ``step_done`` rises
+   * - ``seq_regs_phase_cycles``
+     - Phase start to the last lane state write, inclusive, saturating at
+       65,535, with a one-cycle valid pulse
+
+The checker asserts the drain rule at the phase start and through the phase,
+that neither counter underflows or overflows, the lane lockstep, the
+``step_done`` rules of both handshake cases, and that sweeps and STEP writes
+happen only when allowed.
