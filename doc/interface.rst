@@ -321,9 +321,12 @@ step still completes and ``step_done`` then stays high for one cycle. In the
 second case the rising edge is ignored, and a ``step_req`` that is still high
 once ``step_done`` has fallen is taken as a new request.
 
-The barrier contract, which the system must meet, is that every event tagged
-N-1 has been offered at the ingress port before ``step_req`` for step N rises.
-Events tagged N may arrive before, during and after the step.
+The barrier contract, which the system must meet, has two halves. Every event
+tagged N-1 has been offered at the ingress port before ``step_req`` for step N
+rises, and no event tagged N is offered before ``step_req`` for step N has
+risen at some tile of the chip. Events tagged N may therefore arrive before,
+during and after the step at this tile, but never ahead of an event tagged
+N-1. An event that breaks the contract can be dropped as late.
 
 Drain
 -----
