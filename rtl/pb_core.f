@@ -10,6 +10,8 @@ rtl/pb_syn_fetch_mem.sv
 rtl/pb_syn_fetch_pack.sv
 rtl/pb_syn_fetch.sv
 rtl/pb_bank_router.sv
+rtl/pb_ring_bank_issue.sv
+rtl/pb_ring_bank_rmw.sv
 rtl/pb_ring_bank.sv
 rtl/pb_neuron_lane.sv
 rtl/pb_spike_egress.sv
