@@ -206,8 +206,10 @@ module pb_ring_bank_rmw
   // ==========================================================================
   logic acc_loop_s2, clear_hit1_s2, acc_hit2_s2, clear_hit2_s2, acc_hit3_s2, clear_hit3_s2;
   logic stage_loop_s2, stage_hit2_s2, stage_hit3_s2;
-  logic signed [PairSumW-1:0] pair_sum_s2 [2];
-  logic signed [CHARGE_W-1:0] pair_low_s2 [2];
+  logic [RING_MACROS-1:0] acc_select_s2;
+  logic [NUM_SLOTS-1:0] slot_select_s2;
+  logic signed [PairSumW-1:0] pair_sum_s2[2];
+  logic signed [CHARGE_W-1:0] pair_low_s2[2];
   logic signed [CHARGE_W-1:0] pair_high_s2[2];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -224,6 +226,7 @@ module pb_ring_bank_rmw
     if (acc_valid_s1) begin
       acc_write_s2  <= acc_write_s1;
       acc_macro_s2  <= acc_macro_s1;
+      acc_select_s2 <= RING_MACROS'(1) << acc_macro_s1;
       acc_word_s2   <= acc_word_s1;
       acc_lane_s2   <= acc_lane_s1;
       acc_epoch_s2  <= acc_epoch_s1;
@@ -239,11 +242,30 @@ module pb_ring_bank_rmw
       pair_high_s2  <= pair_high_s1;
     end
     if (clear_valid_s1) begin
-      clear_slot_s2 <= clear_slot_s1;
-      clear_word_s2 <= clear_word_s1;
-      stage_loop_s2 <= stage_hit1_s1;
-      stage_hit2_s2 <= stage_hit2_s1;
-      stage_hit3_s2 <= stage_hit3_s1;
+      clear_slot_s2  <= clear_slot_s1;
+      clear_word_s2  <= clear_word_s1;
+      slot_select_s2 <= NUM_SLOTS'(1) << clear_slot_s1;
+      stage_loop_s2  <= stage_hit1_s1;
+      stage_hit2_s2  <= stage_hit2_s1;
+      stage_hit3_s2  <= stage_hit3_s1;
+    end
+  end
+
+  // Read data through one-hot selects decoded in S1
+  logic [RING_DATA_W-1:0] acc_rdata_s2;
+  logic [RING_DATA_W-1:0] slot_rdata_s2;
+
+  always_comb begin
+    acc_rdata_s2 = '0;
+    for (int m = 0; m < RING_MACROS; m++) begin
+      if (acc_select_s2[m]) acc_rdata_s2 = acc_rdata_s2 | ram_rmw_rdata[m];
+    end
+  end
+
+  always_comb begin
+    slot_rdata_s2 = '0;
+    for (int m = 0; m < NUM_SLOTS; m++) begin
+      if (slot_select_s2[m]) slot_rdata_s2 = slot_rdata_s2 | ram_rmw_rdata[m];
     end
   end
 
@@ -258,7 +280,7 @@ module pb_ring_bank_rmw
     else if (clear_hit2_s2) acc_operand_s2 = clear_moved_s4;
     else if (acc_hit3_s2) acc_operand_s2 = acc_result_s5;
     else if (clear_hit3_s2) acc_operand_s2 = clear_moved_s5;
-    else acc_operand_s2 = ram_rmw_rdata[acc_macro_s2];
+    else acc_operand_s2 = acc_rdata_s2;
   end
 
   always_comb begin
@@ -330,7 +352,7 @@ module pb_ring_bank_rmw
       clear_word_s3    <= clear_word_s2;
       stage_loop_s3    <= stage_loop_s2;
       stage_operand_s3 <= stage_operand_s2;
-      lane_charge_s3   <= ram_rmw_rdata[RING_MACRO_W'(clear_slot_s2)];
+      lane_charge_s3   <= slot_rdata_s2;
     end
   end
 
