@@ -112,6 +112,52 @@ report_check_types                             > $out/design_rules.rpt
 write_register_record -declared                  $out/registers.tsv
 
 # ============================================================================
+# Slack by unit
+# ============================================================================
+# An endpoint belongs to the first instance on its path named u_*, and
+# endpoints at output ports to the ports.
+set endpoints [open $out/endpoints.rpt r]
+array set unit_worst {}
+array set unit_failing {}
+array set unit_count {}
+while {[gets $endpoints line] >= 0} {
+  if {![regexp {^Endpoint (\S+), slack (\S+),} $line -> endpoint slack]} {
+    continue
+  }
+  set unit ports
+  foreach level [split $endpoint .] {
+    if {[string match u_* $level]} {
+      set unit $level
+      break
+    }
+  }
+  if {![info exists unit_count($unit)]} {
+    set unit_count($unit) 0
+    set unit_failing($unit) 0
+    set unit_worst($unit) $slack
+  }
+  incr unit_count($unit)
+  if {$slack < 0} {
+    incr unit_failing($unit)
+  }
+  if {$slack < $unit_worst($unit)} {
+    set unit_worst($unit) $slack
+  }
+}
+close $endpoints
+
+if {[array size unit_count] == 0} {
+  error "no endpoint found in $out/endpoints.rpt"
+}
+set report [open $out/units.rpt w]
+puts $report [format "%-20s %12s %10s %10s" unit "worst slack" endpoints failing]
+foreach unit [lsort [array names unit_count]] {
+  puts $report [format "%-20s %12.1f %10d %10d" \
+      $unit $unit_worst($unit) $unit_count($unit) $unit_failing($unit)]
+}
+close $report
+
+# ============================================================================
 # Flop arrays
 # ============================================================================
 # The memory limit stops only arrays that are read as memories. An array that

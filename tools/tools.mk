@@ -167,7 +167,8 @@ SYNTH_MACROS = u_ingress.*              fakeram7_2048x39   2 \
                g_bank*.u_neuron_lane.*  fakeram_256x128    4
 
 # The run fails on a non-zero exit, on a run record that does not end in
-# pass, and in the script on a macro count or a flop array over the limit.
+# pass, on a missing slack estimate, and in the script on a macro count or a
+# flop array over the limit.
 .PHONY: synth-netlist
 synth-netlist:
 	@mkdir -p $(SYNTH_DIR)
@@ -189,5 +190,5 @@ synth-netlist:
 	    || { tail -n 40 $(SYNTH_DIR)/synth.log; exit 1; }
 	@grep -q '"end": "pass"' $(SYNTH_DIR)/run.json
 	@grep -h 'FLOW-040' $(SYNTH_DIR)/synth.log
-	@cat $(SYNTH_DIR)/results.rpt $(SYNTH_DIR)/macros.rpt
+	@cat $(SYNTH_DIR)/results.rpt $(SYNTH_DIR)/macros.rpt $(SYNTH_DIR)/units.rpt
 	@head -n $(SYNTH_PATHS) $(SYNTH_DIR)/endpoints.rpt
