@@ -17,9 +17,10 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # The tile's neighbours (mesh router, AXI and APB fabric, barrier controller)
 # are assumed to use 70 % of the cycle on their side of every port, so each
 # port keeps 30 % of the period for the wire and the logic outside pb_core.
-# The minimum delays stand for the shortest clock-to-output and wire of a
-# neighbouring flop, so the hold of the first and last flops inside is
-# checked against a realistic early edge rather than zero.
+# The minimum delays stand for the shortest wire and clock-to-output of a
+# neighbouring flop at an input, and the shortest wire less the hold time of
+# a neighbouring flop at an output. Both are small and positive, so hold at
+# the ports is checked without taking the outside as free of delay.
 set port_max_delay [expr {0.30 * $clock_period}]
 set port_min_delay 40
 
@@ -40,6 +41,8 @@ set_input_delay -clock clk -min $port_min_delay [get_ports rst_n]
 # The reset net reaches every control flop with no buffer tree until
 # placement, so its recovery and removal times mean nothing before then. Its
 # paths are cut until the layout sets PB_TIME_RESET=1 once the tree is built.
+# The cut also covers rst_n to s_axis_evt_tready, which the ingress gates
+# with the reset.
 if {![info exists ::env(PB_TIME_RESET)] || $::env(PB_TIME_RESET) != 1} {
   set_false_path -from [get_ports rst_n]
 }
