@@ -92,9 +92,13 @@ Step number
 N increments at the end of the cycle in which the last lane reports, and
 ``seq_step_inc`` and ``seq_step_change`` are high in the first cycle that shows
 the new value. The banks return their clear pointers on ``seq_step_inc``. A
-STEP write is taken only in IDLE. It sets N at once and raises
-``seq_step_change`` alone, even when the value is unchanged, so the ingress
-forgets that it has seen an event tagged N. A STEP write in any other state is
+STEP write is taken only in IDLE. The written value is passed straight to
+``seq_step`` in the cycle of ``regs_seq_step_wr``, together with
+``seq_step_change``, and is held in the N register from the next cycle. An
+event accepted in the first cycle after the APB write has completed is
+therefore classified against the new N, as the specification requires. The
+change is raised even when the value is unchanged, so the ingress forgets that
+it has seen an event tagged N. A STEP write in any other state is
 ignored and pulses ``seq_regs_step_wr_err``. A request in the same cycle as a
 STEP write waits one cycle, so the drain always uses the new N.
 

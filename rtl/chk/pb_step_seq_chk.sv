@@ -154,7 +154,7 @@ module pb_step_seq_chk
 
   a_step_write_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-    regs_seq_step_wr && !seq_regs_stepping |=> seq_step_change && !seq_regs_step_wr_err);
+    regs_seq_step_wr && !seq_regs_stepping |-> seq_step_change ##1 !seq_regs_step_wr_err);
 
   a_ring_clear_answered :
   assert property (@(posedge clk) disable iff (!rst_n)
