@@ -83,6 +83,15 @@ mutants:
 	$(PYTHON) mutants/run.py -j $(JOBS) $(foreach unit,$(MUTANT_UNITS),--unit $(unit))
 
 # ============================================================================
+# Coverage
+# ============================================================================
+# Every suite runs on Verilator with line and branch coverage. The merged
+# data and the list of uncovered lines are written to build/cov.
+.PHONY: coverage
+coverage:
+	$(PYTHON) dv/coverage_report.py -j $(JOBS)
+
+# ============================================================================
 # CI
 # ============================================================================
 .PHONY: check-tools
