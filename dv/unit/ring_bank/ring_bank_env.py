@@ -55,10 +55,12 @@ class BenchError(AssertionError):
 # Cover points
 # ============================================================================
 FORWARD_BINS = [(distance, relation) for distance in (1, 2, 3) for relation in ("neuron", "lane", "word")]
+# An accumulate to the Clear's macros never issues in a Clear cycle, so a
+# pop at offset 0 from the Clear of its word cannot occur.
 WRAP_BINS = (
     ["before_phase", "early"]
-    + [f"race{offset:+d}" for offset in range(-3, 4)]
-    + ["late", "after_walk", "after_increment"]
+    + [f"race{offset:+d}" for offset in (-3, -2, -1, 1, 2, 3)]
+    + ["late", "after_walk", "after_increment", "held_by_clear"]
 )
 RAIL_BINS = ["upper", "lower", "upper_in_group", "lower_in_group"]
 READ_BINS = ["idle", "accumulating", "phase", "sweep"]
@@ -178,7 +180,11 @@ class RingBankBench:
         self.sweep_begin = None
         self.sweep_lengths = []
         self.retire_log = []
+        self.pop_log = collections.deque(maxlen=4096)
+        self.handed_log = []
         self.head_was_empty = False
+        self.held_by_clear = None
+        self.clear_now = False
 
     # ========================================================================
     # Signal access
@@ -205,6 +211,8 @@ class RingBankBench:
     # Start and reset
     # ========================================================================
     async def start(self, reset_cycles=4):
+        if not hasattr(self.dut, "u_pb_ring_bank_chk"):
+            self.fail("the bound checker pb_ring_bank_chk is not compiled in")
         if not self.clock_started:
             self.clock = Clock(self.dut.clk, CLOCK_NS, unit="ns")
             self.clock.start()
@@ -359,10 +367,12 @@ class RingBankBench:
         self.next_step = None
 
         self._check_sweep(busy)
-        if self.clear_schedule and self.clear_schedule[0] == cycle:
+        self.clear_now = bool(self.clear_schedule) and self.clear_schedule[0] == cycle
+        if self.clear_now:
             self.clear_schedule.popleft()
             word, handed = self.model.clear(cycle)
             self.lane_expected.append((cycle, word, handed))
+            self.handed_log.append((self.step, word, handed))
 
         self._check_pop(pop)
         self._check_retire(retire)
@@ -412,6 +422,15 @@ class RingBankBench:
             if first.neuron == second.neuron and first.slot == second.slot and first.epoch != second.epoch:
                 cover_event("adjacent_pair")
 
+        # An accumulate to the stage or slot N mod 16 waits in a Clear cycle.
+        head = self.queue[0] if self.head_count else None
+        wrapping = head is not None and head.delay16 and head.epoch == self.model.step & 1
+        if pop and self.clear_now and wrapping:
+            self.fail(f"delay-16 entry for word {head.word} taken in the cycle of a Clear issue")
+        if pop and self.held_by_clear is head:
+            cover_wrap("held_by_clear")
+        self.held_by_clear = head if pop == 0 and self.clear_now and wrapping else None
+
         if pop == 0:
             self.recent_ops.appendleft(None)
             self.popped_history.append(tuple(self.popped))
@@ -429,6 +448,7 @@ class RingBankBench:
             if before + entry.weight != after:
                 cover_rail("upper" if after == CHARGE_MAX else "lower")
             targets.append(target)
+            self.pop_log.append((self.cycle, pop, entry, target))
             self.popped[entry.epoch] += 1
             self.stats["contributions"] += 1
         self.stats["operations"] += 1
@@ -660,12 +680,15 @@ class RingBankBench:
         epoch = (self.step - 1) & 1
         await self.until(lambda: self.pending(epoch) == 0, limit, f"drain of epoch {epoch}")
 
-    async def step_once(self, gap=None, limit=4000):
+    async def step_once(self, gap=None, phase_gap=None, limit=4000):
         """Drain, run the Clear walk of slot N mod 16, then increment N."""
         await self.drain(limit)
-        await self.cycles(self.random.choice([0, 0, 1, 2]))
+        await self.cycles(self.random.choice([0, 0, 1, 2]) if phase_gap is None else phase_gap)
         self.pulses.add("phase")
         await self._cycle()
+        await self.finish_walk(gap)
+
+    async def finish_walk(self, gap=None):
         walk_cycles = RING_WORDS * CLEAR_SPACING + LANE_LIMIT + 8
         await self.until(lambda: self.walk_words == RING_WORDS, walk_cycles, "end of the Clear walk")
         gap = self.random.randint(4, 24) if gap is None else gap
@@ -673,6 +696,12 @@ class RingBankBench:
         self.pulses.add("increment")
         await self._cycle()
         self.stats["steps"] += 1
+
+    def popped_at(self, entry):
+        for cycle, size, popped, target in self.pop_log:
+            if popped is entry:
+                return cycle, size, target
+        self.fail(f"entry {entry} never taken")
 
     async def sweep_command(self):
         await self.until(self.quiet, 4000, "empty datapath before the sweep")

@@ -6,7 +6,7 @@ import random
 
 import cocotb
 
-from bank_model import NUM_SLOTS, RING_LANES, RING_WORDS
+from bank_model import NUM_SLOTS, RING_LANES, RING_WORDS, apply_chain
 from ring_bank_env import (
     CLEAR_SPACING,
     STAGE,
@@ -290,6 +290,26 @@ async def test_combining_saturation(dut):
 
 
 @cocotb.test()
+async def test_combining_patterns(dut):
+    bench = await make_bench(dut)
+    for _ in range(6):
+        # Two neurons in one word and two slots give every run and break of
+        # keys at the head, including a match that follows a mismatch.
+        word = bench.random.randrange(RING_WORDS)
+        neurons = [bench.neuron(word, lane) for lane in bench.random.sample(range(RING_LANES), 2)]
+        delays = bench.random.sample([1, 2, 15, 16], 2)
+        stream = []
+        for _ in range(400):
+            neuron = bench.random.choice(neurons)
+            delay = bench.random.choice(delays)
+            stream.append(bench.contribution(neuron, bench.random_weight(), 0, delay))
+        bench.push(stream)
+        await bench.settle()
+        await bench.step_once()
+    await bench.check_ring()
+
+
+@cocotb.test()
 async def test_adjacent_epoch_pairs(dut):
     bench = await make_bench(dut)
     for index in range(40):
@@ -317,6 +337,16 @@ async def test_adjacent_epoch_pairs(dut):
 # ============================================================================
 # Clear walk and wrap stage
 # ============================================================================
+@cocotb.test()
+async def test_back_to_back_steps(dut):
+    bench = await make_bench(dut)
+    bench.hooks.append(walk_traffic(0.3))
+    for _ in range(10):
+        await bench.step_once(gap=bench.random.choice([4, 5, 30]), phase_gap=0)
+    bench.hooks.clear()
+    await bench.check_ring()
+
+
 @cocotb.test()
 async def test_clear_and_stage(dut):
     bench = await make_bench(dut)
@@ -417,9 +447,230 @@ async def test_ring_reads(dut):
     bench.pulses.add("increment")
     await bench.cycles(1)
     bench.read_rate = 0.0
+
+    # reads of the slot being cleared against a saturated head
+    def read_clearing_slot(bench):
+        if bench.model.phase and len(bench.read_queue) < 2:
+            bench.read_queue.append(ReadRequest(bench.step % NUM_SLOTS, bench.random.randrange(RING_WORDS), False))
+
+    bench.push([bench.random_contribution((0,)) for _ in range(800)])
+    await bench.drain()
+    bench.hooks.append(read_clearing_slot)
+    await bench.step_once()
+    bench.hooks.clear()
     await bench.check_ring()
     bench.log.info("longest grant wait %d cycles, %d operations", bench.max_grant_wait, operations)
     assert rate >= READ_BURST_RATE, f"accumulation during a read burst {rate:.3f} per cycle"
+
+
+# ============================================================================
+# Protocol model counterexamples
+# ============================================================================
+# Case cycle 0 is the cycle after the call. An entry injected in case cycle c
+# enters the bank queue in c and can issue in c + 1, and a pulse added in c is
+# driven in c + 1, so the Clear of word 0 issues two cycles after "phase".
+async def run_case(bench, schedule, cycles):
+    origin = bench.cycle + 1
+    if -1 in schedule:
+        for action in schedule[-1]:
+            action(bench)
+
+    def hook(bench):
+        for action in schedule.get(bench.cycle - origin, []):
+            action(bench)
+
+    bench.hooks.append(hook)
+    await bench.cycles(cycles)
+    bench.hooks.remove(hook)
+    return origin
+
+
+def inject(*entries):
+    return lambda bench: bench.inject(list(entries))
+
+
+def start_phase(bench):
+    bench.pulses.add("phase")
+
+
+async def idle_bench(dut):
+    bench = await make_bench(dut)
+    bench.set_step(bench.random.getrandbits(16))
+    await bench.cycles(1)
+    return bench
+
+
+def expect_issue(bench, origin, entry, case_cycle, size, case):
+    cycle, popped, _ = bench.popped_at(entry)
+    assert (cycle - origin, popped) == (case_cycle, size), (
+        f"{case} not reproduced: entry taken in case cycle {cycle - origin} in a group of {popped}"
+    )
+
+
+@cocotb.test()
+async def test_protocol_r1(dut):
+    """Clear as forwarding writer of the slot word."""
+    bench = await idle_bench(dut)
+    neuron = bench.neuron(0, 0)
+    slot = bench.step % NUM_SLOTS
+    first = bench.contribution(neuron, 1, 0, 16)
+    second = bench.contribution(neuron, 1, 0, 16)
+    origin = await run_case(bench, {0: [inject(first), start_phase], 2: [inject(second)]}, 12)
+    expect_issue(bench, origin, first, 1, 1, "R-1")
+    expect_issue(bench, origin, second, 3, 1, "R-1")
+    await bench.finish_walk()
+    assert bench.model.neuron_charge(slot, neuron) == 2
+    await bench.check_ring()
+
+
+@cocotb.test()
+async def test_protocol_r2(dut):
+    """Clear stage read forwarding."""
+    bench = await idle_bench(dut)
+    neuron = bench.neuron(0, 0)
+    slot = bench.step % NUM_SLOTS
+    first = bench.contribution(neuron, 1, 0, 16)
+    origin = await run_case(bench, {0: [inject(first), start_phase]}, 12)
+    expect_issue(bench, origin, first, 1, 1, "R-2")
+    await bench.finish_walk()
+    assert bench.model.neuron_charge(slot, neuron) == 1
+    await bench.check_ring()
+
+
+@cocotb.test()
+async def test_protocol_r3(dut):
+    """N increments as soon as the last Clear has written."""
+    bench = await idle_bench(dut)
+    neuron = bench.neuron(RING_WORDS - 1, 0)
+    slot = bench.step % NUM_SLOTS
+    first = bench.contribution(neuron, 1, 0, 16)
+
+    def around_last_clear(bench):
+        last = bench.clear_cycles.get(RING_WORDS - 1) if bench.model.phase else None
+        if last is None:
+            return
+        if bench.cycle == last - 2:
+            bench.inject([first])
+        if bench.cycle == last + 4:
+            bench.pulses.add("increment")
+
+    bench.hooks.append(around_last_clear)
+    bench.pulses.add("phase")
+    await bench.until(lambda: not bench.model.phase and bench.increment_cycle, 1000, "the increment")
+    bench.hooks.remove(around_last_clear)
+    cycle, _, target = bench.popped_at(first)
+    assert target == STAGE, "R-3 not reproduced: the entry did not reach the stage before the last Clear"
+    assert bench.increment_cycle == bench.clear_cycles[RING_WORDS - 1] + 5
+    assert bench.model.neuron_charge(slot, neuron) == 1
+    await bench.check_ring()
+
+
+@cocotb.test()
+async def test_protocol_r4(dut):
+    """Epoch in combining."""
+    bench = await idle_bench(dut)
+    neuron = bench.neuron(0, 0)
+    slot = bench.step % NUM_SLOTS
+    older = bench.contribution(neuron, 1, -1, 1)
+    newer = bench.contribution(neuron, 1, 0, 16)
+    origin = await run_case(bench, {0: [inject(older, newer)]}, 12)
+    expect_issue(bench, origin, older, 1, 1, "R-4")
+    expect_issue(bench, origin, newer, 2, 1, "R-4")
+    await bench.step_once()
+    assert bench.handed_log[0][2][0] == 1
+    assert bench.model.neuron_charge(slot, neuron) == 1
+    await bench.check_ring()
+
+
+@cocotb.test()
+async def test_protocol_r5(dut):
+    """Third forwarding source."""
+    bench = await idle_bench(dut)
+    neuron = bench.neuron(0, 0)
+    first = bench.contribution(neuron, 1, -1, 1)
+    second = bench.contribution(neuron, 1, -1, 1)
+    origin = await run_case(bench, {0: [inject(first)], 3: [inject(second)]}, 12)
+    expect_issue(bench, origin, first, 1, 1, "R-5")
+    expect_issue(bench, origin, second, 4, 1, "R-5")
+    assert bench.model.neuron_charge(bench.step % NUM_SLOTS, neuron) == 2
+    await bench.step_once()
+    assert bench.handed_log[0][2][0] == 2
+    await bench.check_ring()
+
+
+@cocotb.test()
+async def test_protocol_r6(dut):
+    """An accumulate waits for a Clear issued in the same cycle."""
+    bench = await idle_bench(dut)
+    neuron = bench.neuron(0, 0)
+    slot = bench.step % NUM_SLOTS
+    first = bench.contribution(neuron, 1, 0, 16)
+    origin = await run_case(bench, {-1: [start_phase], 0: [inject(first)]}, 12)
+    assert bench.clear_cycles[0] == origin + 1
+    cycle, _, target = bench.popped_at(first)
+    assert cycle - origin == 2, f"R-6: the accumulate issued in case cycle {cycle - origin}, expected 2"
+    assert target == slot
+    await bench.finish_walk()
+    assert bench.model.neuron_charge(slot, neuron) == 1
+    await bench.check_ring()
+
+
+def charge_history(bench, neuron):
+    """Charge handed to the lane for one neuron, by step."""
+    word, lane = (neuron // 4) // RING_LANES, (neuron // 4) % RING_LANES
+    return {step: lanes[lane] for step, handed_word, lanes in bench.handed_log if handed_word == word}
+
+
+@cocotb.test()
+async def test_protocol_s2(dut):
+    """Combining across epochs, seen over sixteen steps."""
+    bench = await idle_bench(dut)
+    neuron = bench.neuron()
+    first_step = bench.step
+    entries = [bench.contribution(neuron, 5, -1, 1), bench.contribution(neuron, 7, -1, 1)]
+    entries.append(bench.contribution(neuron, 11, 0, 16))
+    bench.inject(entries)
+    for _ in range(17):
+        await bench.step_once()
+    history = charge_history(bench, neuron)
+    assert history[first_step] == 12
+    assert history[(first_step + 16) & 0xFFFF] == 11
+    assert all(value == 0 for step, value in history.items() if step not in (first_step, (first_step + 16) & 0xFFFF))
+    await bench.check_ring()
+
+
+@cocotb.test()
+async def test_protocol_s3(dut):
+    """Delay 16 tagged N-1 goes to its slot, never to the stage."""
+    bench = await idle_bench(dut)
+    neuron = bench.neuron()
+    first_step = bench.step
+    entry = bench.contribution(neuron, 9, -1, 16)
+    bench.inject([entry])
+    await bench.settle()
+    assert bench.popped_at(entry)[2] == (first_step - 1) % NUM_SLOTS
+    assert bench.model.stage_value(entry.word) == (0, 0, 0, 0)
+    for _ in range(16):
+        await bench.step_once()
+    history = charge_history(bench, neuron)
+    assert history[(first_step + 15) & 0xFFFF] == 9
+    assert all(value == 0 for step, value in history.items() if step != (first_step + 15) & 0xFFFF)
+    await bench.check_ring()
+
+
+@cocotb.test()
+async def test_protocol_s4(dut):
+    """The phase starts only after the last entry of step N-1 has been written."""
+    bench = await idle_bench(dut)
+    neuron = bench.neuron()
+    first_step = bench.step
+    backlog = [bench.random_contribution((-1,)) for _ in range(60)]
+    last = bench.contribution(neuron, 13, -1, 1)
+    bench.push(backlog + [last])
+    await bench.step_once(phase_gap=0)
+    due = [entry.weight for entry in backlog + [last] if entry.neuron == neuron and entry.delay == 1]
+    assert charge_history(bench, neuron)[first_step] == apply_chain(0, due)
+    await bench.check_ring()
 
 
 # ============================================================================
