@@ -283,9 +283,9 @@ def main():
         figures = (line_hit, len(lines[name]), branch_hit, len(branches[name]))
         totals = [total + figure for total, figure in zip(totals, figures)]
         if not figures[1] and not figures[3]:
-            if re.search(r"(?m)^\s*module\b", (ROOT / name).read_text()):
+            if re.search(r"(?m)^\s*always(_ff|_comb|_latch)?\b", (ROOT / name).read_text()):
                 code_problems.append(f"{name} has no coverage points, so it was never built with coverage")
-            print(f"{name:36} no code")
+            print(f"{name:36} no procedural code")
             continue
         print(f"{name:36} lines {percent(line_hit, figures[1]):5.1f}% {line_hit:5}/{figures[1]:<5}"
               f" branches {percent(branch_hit, figures[3]):5.1f}% {branch_hit:5}/{figures[3]:<5}")
