@@ -135,9 +135,11 @@ module pb_core_chk
   // ==========================================================================
   // Reset
   // ==========================================================================
+  // Checked from the second sampled cycle of reset, because a simulator that
+  // starts with rst_n already low gives the flops no reset edge at time zero.
   a_no_transfer_in_reset :
   assert property (@(posedge clk)
-    !rst_n |-> !s_axis_evt_tready && !s_axi_awready && !s_axi_wready && !s_axi_arready
+    !rst_n ##1 !rst_n |-> !s_axis_evt_tready && !s_axi_awready && !s_axi_wready && !s_axi_arready
         && !s_apb_pready && !m_axis_spk_tvalid && !s_axi_bvalid && !s_axi_rvalid && !step_done);
 
 endmodule

@@ -78,8 +78,9 @@ module pb_spike_egress_chk
       m_axis_spk_tdata
   ));
 
+  // From the second sampled cycle of reset, as at the top level
   a_stream_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !m_axis_spk_tvalid);
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !m_axis_spk_tvalid);
 
   a_stream_known :
   assert property (@(posedge clk) disable iff (!rst_n) m_axis_spk_tvalid |-> !$isunknown(

@@ -114,8 +114,9 @@ module pb_step_seq_chk
   // ==========================================================================
   // Barrier handshake
   // ==========================================================================
+  // From the second sampled cycle of reset, as at the top level
   a_done_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !step_done);
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !step_done);
 
   a_done_after_phase :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
