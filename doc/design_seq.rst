@@ -10,8 +10,9 @@ holds no memory.
 Step state machine
 ------------------
 
-A step passes through the states listed below. Every output that the other
-units see is a register.
+A step passes through the states listed below. The outputs come from
+registers, except that ``seq_step`` passes a STEP write through in the cycle of
+its pulse and the sweep and dispatch levels are simple gates on registers.
 
 .. list-table::
    :header-rows: 1
