@@ -103,7 +103,8 @@ The sequencer keeps one counter per epoch (epoch = tag bit 0).
        cycle in which ``seq_step_change`` is high. Tag N-1 is late while it
        is high.
    * - ``seq_ingress_dispatch_en``
-     - ENABLE set and no sweep. While low, queued events are held.
+     - No sweep, and ENABLE set or a step in progress. While low, queued
+       events are held.
 
 The drain of step N completes in the first cycle in which a request is being
 acted on, the counter of epoch ``(N - 1) mod 2`` is zero and no event of that

@@ -525,8 +525,10 @@ word that was being written when reset arrived, whose content is then
 undefined. N is 0 after reset.
 
 After reset the block zeroes the whole ring, which takes 128 cycles
-(STATUS.SWEEP_BUSY). In the first cycle after reset every port is ready to
-accept a transfer. Events are accepted into the ingress queue during the
+(STATUS.SWEEP_BUSY). A transfer offered in the first cycle after reset is
+handled normally. The event port is ready in that cycle. The ready outputs of
+the AXI4 and APB ports come from flops cleared by reset, so a handshake
+offered in that cycle can wait one cycle. Events are accepted into the ingress queue during the
 sweep, but are processed only after it and while ENABLE is set. AXI4 accesses
 to the tables and neuron states proceed during the sweep, and ring reads wait
 for its end. A ``step_req`` that is high is acted on once the sweep has ended
@@ -759,8 +761,9 @@ Control and status
 ------------------
 
 ENABLE lets queued events be processed and lets steps start. While it is
-clear, events are still accepted into the ingress queue until it is full, and
-a step that has started completes.
+clear, events are still accepted into the ingress queue until it is full. A
+step that has started completes, and queued events are processed while it
+runs, because its drain may depend on them.
 
 RING_CLEAR starts a ring sweep only if, after the write, ENABLE is clear, no
 step is in progress and no event or contribution is in flight. Otherwise it is
