@@ -58,7 +58,7 @@ def run_one(row, python):
         return row, "GONE", "the line no longer holds the old text"
     select_test(row, tree)
     process = subprocess.run(
-        [python, "dv/run.py", "--suite", row["suite"], "-j", "1"],
+        [python, "dv/run.py", "--suite", row["suite"], "--sim", "sim", "-j", "1"],
         cwd=tree, capture_output=True, text=True, stdin=subprocess.DEVNULL)
     (tree / "mutant.log").write_text(process.stdout + process.stderr)
 
