@@ -151,6 +151,7 @@ class RingBankBench:
         self.lane_latency = None
         self.stats = collections.Counter()
         self.max_grant_wait = 0
+        self.retire_latencies = collections.Counter()
         self._clear_state()
 
     def _clear_state(self):
@@ -174,6 +175,7 @@ class RingBankBench:
         self.popped = [0, 0]
         self.retired = [0, 0]
         self.popped_history = collections.deque(maxlen=RETIRE_LIMIT + 1)
+        self.pop_cycles = [collections.deque(), collections.deque()]
         self.recent_ops = collections.deque(maxlen=3)
         self.sweeping = False
         self.sweep_origin = None
@@ -449,6 +451,7 @@ class RingBankBench:
                 cover_rail("upper" if after == CHARGE_MAX else "lower")
             targets.append(target)
             self.pop_log.append((self.cycle, pop, entry, target))
+            self.pop_cycles[entry.epoch].append(self.cycle)
             self.popped[entry.epoch] += 1
             self.stats["contributions"] += 1
         self.stats["operations"] += 1
@@ -515,6 +518,9 @@ class RingBankBench:
             self.retired[epoch] += retire[epoch]
             if self.retired[epoch] > self.popped[epoch]:
                 self.fail(f"epoch {epoch}: {self.retired[epoch]} retired of {self.popped[epoch]} taken")
+            for _ in range(retire[epoch]):
+                latency = self.cycle - self.pop_cycles[epoch].popleft()
+                self.retire_latencies[latency] += 1
         if any(retire):
             self.retire_log.append((self.cycle, sum(retire)))
         if len(self.popped_history) > RETIRE_LIMIT:
@@ -729,6 +735,11 @@ class RingBankBench:
                 self.read_queue.append(ReadRequest(slot, word, True))
         await self.until(self.reads_done, NUM_SLOTS * RING_WORDS * (GRANT_LIMIT + 2), "ring dump")
         self.read_rate = saved
+        self.log.info(
+            "ring matches the model, retire latencies %s, longest grant wait %d",
+            dict(sorted(self.retire_latencies.items())),
+            self.max_grant_wait,
+        )
 
     # ========================================================================
     # Measurement

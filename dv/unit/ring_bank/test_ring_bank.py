@@ -243,10 +243,7 @@ async def test_hot_neuron(dut):
             await bench.settle()
         results[case] = bench.retire_rate(start)
         if case == "during_phase":
-            await bench.until(lambda: bench.walk_words == RING_WORDS, 1000, "end of the Clear walk")
-            await bench.cycles(8)
-            bench.pulses.add("increment")
-            await bench.cycles(1)
+            await bench.finish_walk(gap=8)
         else:
             await bench.step_once()
     for case, (rate, span) in results.items():
@@ -442,10 +439,7 @@ async def test_ring_reads(dut):
     rate, span = bench.retire_rate(start)
     operations = bench.stats["operations"]
     bench.log.info("accumulation during a read burst: %.3f per cycle over %d cycles", rate, span)
-    await bench.until(lambda: bench.walk_words == RING_WORDS, 1000, "end of the Clear walk")
-    await bench.cycles(8)
-    bench.pulses.add("increment")
-    await bench.cycles(1)
+    await bench.finish_walk(gap=8)
     bench.read_rate = 0.0
 
     # reads of the slot being cleared against a saturated head
@@ -612,6 +606,20 @@ async def test_protocol_r6(dut):
     assert target == slot
     await bench.finish_walk()
     assert bench.model.neuron_charge(slot, neuron) == 1
+    await bench.check_ring()
+
+
+@cocotb.test()
+async def test_protocol_r7(dut):
+    """The first Clear issues while the last write of step N-1 is in the write stage."""
+    bench = await idle_bench(dut)
+    neuron = bench.neuron(0, 0)
+    last = bench.contribution(neuron, 3, -1, 1)
+    origin = await run_case(bench, {0: [inject(last)], 3: [start_phase]}, 12)
+    expect_issue(bench, origin, last, 1, 1, "R-7")
+    assert bench.clear_cycles[0] - origin == 5
+    await bench.finish_walk()
+    assert bench.handed_log[0][2][0] == 3
     await bench.check_ring()
 
 
