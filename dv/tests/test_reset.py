@@ -1,0 +1,537 @@
+# ============================================================================
+# test_reset.py : block reset in mid-traffic and the first cycle after
+# ============================================================================
+
+import copy
+
+import cocotb
+from cocotb.triggers import FallingEdge, RisingEdge
+
+import dv.model.pb_model as pm
+from dv.model.pb_model import Profile
+from dv.tb.control import ALL, ALWAYS, QUIET, TABLES, ControlEnv
+from dv.tb.control_cover import cover_reset, report
+from dv.tb.env import wait_cycles
+from dv.tb.ports import ReadBeat, handshake, level, now_cycle
+from dv.tb.stimulus import SynapseSpace, random_entries
+
+PROFILES = {0: QUIET, 1: ALWAYS, 2: Profile(4000, 200, 1, 2), 3: Profile(3500, 120, 0, 1)}
+LONG_LIST = 30
+SPARE_AXONS = range(4000, 4096)
+RING_WINDOW = 256
+
+
+# ============================================================================
+# Set-up and checks
+# ============================================================================
+async def prepare(env):
+    """Profiles, every neuron state, 25 lists (the last one long) and the
+    spare axons that first-cycle writes use."""
+    rng = env.random
+    await env.start(profiles=PROFILES)
+    states = {n: (rng.randint(-300, 300), rng.choice((0, 0, 1, 3)), rng.choice((0, 1, 2, 3, 3, 3))) for n in ALL}
+    await env.load_neurons(states)
+    space = SynapseSpace(rng, start=rng.randrange(1000, 20000))
+    lengths = [rng.choice((16, 64, 128, 256)) for _ in range(24)]
+    lists = {
+        axon: (space.take(length), random_entries(rng, length, weights=(-40, 90)))
+        for axon, length in enumerate(lengths)
+    }
+    lists[LONG_LIST] = (space.take(3000), random_entries(rng, 3000, delays=(1,)))
+    await env.load_lists(lists)
+    await env.load_slots("axon", dict.fromkeys(SPARE_AXONS, 0))
+    return lists
+
+
+def synapse_indices(lists):
+    return {(base + i) % pm.NUM_SYNAPSES for base, entries in lists.values() for i in range(len(entries))}
+
+
+def random_events(env, lists, count, tags=(0xFFFF, 0)):
+    axons = [axon for axon in lists if axon != LONG_LIST]
+    return [(env.random.choice(axons), env.random.choice(tags)) for _ in range(count)]
+
+
+def phase_models(env):
+    """The model before the next phase and after it."""
+    after = copy.deepcopy(env.model)
+    after.run_step()
+    return copy.deepcopy(env.model), after
+
+
+async def settle_phase(env, before, after):
+    await env.settle_slots("neuron", ALL, before=before.neuron_word, after=after.neuron_word)
+
+
+async def tables_kept(env, lists, neurons=True):
+    await env.check_slots_kept("axon", lists)
+    await env.check_slots_kept("synapse", synapse_indices(lists))
+    if neurons:
+        await env.check_slots_kept("neuron", ALL)
+
+
+async def check_ring_swept(env):
+    """A window of every slot reads zero. The event taken in the first cycle
+    waits for ENABLE, so the model, which adds its charge at once, is not
+    the reference here."""
+    first = env.random.randrange(0, pm.NUM_NEURONS - RING_WINDOW)
+    for slot in range(pm.NUM_SLOTS):
+        address = env.regs.table_bases["RING"] + 2 * (pm.NUM_NEURONS * slot + first)
+        data = await env.axi_read(address, 2 * RING_WINDOW)
+        charged = [first + i // 2 for i in range(0, len(data), 2) if data[i] or data[i + 1]]
+        env.check(not charged, f"ring slot {slot} holds charge after the sweep at neurons {charged[:8]}")
+
+
+async def normal_step(env, lists):
+    """Profiles again, events tagged N-1 and N, then the step that the
+    request raised in reset asks for, and full checks."""
+    await env.load_profiles(PROFILES)
+    env.send_events(random_events(env, lists, 12))
+    await env.wait_events_sent()
+    status = await env.status()
+    env.check(not status & env.mask("STATUS", "STEPPING"), f"STATUS {status:#x} stepping with ENABLE clear")
+    await env.enable()
+    await env.finish_request()
+    first = env.random.randrange(0, pm.NUM_NEURONS - RING_WINDOW)
+    await env.check_all(neurons=ALL, ring_neurons=range(first, first + RING_WINDOW))
+
+
+# ============================================================================
+# Reset with a transfer offered on every port
+# ============================================================================
+class FirstCycle:
+    """Offers an event beat, an AXI4 write and read, an APB access and
+    step_req through a reset, and checks that each is taken in the first
+    cycle after it. apb is "status" (read), "profile" (write of
+    PROFILE_HI[15]) or "enable" (write of CTRL.ENABLE)."""
+
+    def __init__(self, env, lists, apb="status"):
+        rng = env.random
+        self.env = env
+        self.apb = apb
+        self.axon = rng.choice([axon for axon in lists if axon != LONG_LIST])
+        self.spare = rng.choice(SPARE_AXONS)
+        self.spare_word = pm.pack_axon(rng.randrange(65536), rng.randrange(4096))
+        self.read_axon = rng.choice(list(lists))
+        self.profile_high = rng.getrandbits(13)
+        self.responses = []
+
+    def offer(self):
+        env, dut, port = self.env, self.env.dut, self.env.raw_axi
+        port.quiet()
+        dut.s_axis_evt_tdata.value = pm.event_beat(self.axon, 0xFFFF)
+        dut.s_axis_evt_tvalid.value = 1
+        odd = self.spare & 1
+        port.drive_aw(env.regs.table_bases["AXON"] + 4 * (self.spare & ~1), 1)
+        port.drive_w(self.spare_word << 32 if odd else self.spare_word, 0xF0 if odd else 0x0F)
+        port.drive_ar(env.regs.table_bases["AXON"] + 4 * self.read_axon, 1, size=2)
+        dut.s_axi_bready.value = 1
+        dut.s_axi_rready.value = 1
+        if self.apb == "status":
+            env.apb.setup(False, env.regs.offset("STATUS"))
+        elif self.apb == "profile":
+            env.apb.setup(True, env.regs.profile_hi_offsets[15], self.profile_high)
+        else:
+            env.apb.setup(True, env.regs.offset("CTRL"), env.mask("CTRL", "ENABLE"))
+        env.raise_request()
+
+    async def reset(self, delay=0):
+        """Reset between two edges, with the offers made delay cycles into
+        it. Returns the cycle of the release."""
+        env, dut = self.env, self.env.dut
+        env.events.clear()
+        env.events.assert_reset(True)
+        env.raw_axi.own()
+        reset = cocotb.start_soon(env.reset(cycles=env.random.randint(2 + delay, 6), wait_sweep=False))
+        await FallingEdge(dut.rst_n)
+        for _ in range(delay):
+            await RisingEdge(dut.clk)
+        self.offer()
+        await reset
+        release = now_cycle()
+        self.watcher = cocotb.start_soon(self._watch())
+
+        # First cycle after reset
+        await RisingEdge(dut.clk)
+        for name in ("s_axis_evt_tready", "s_axi_awready", "s_axi_wready", "s_axi_arready"):
+            value = level(getattr(dut, name))
+            env.check(value == 1, f"{name} is {value} in the first cycle after reset")
+        dut.s_axis_evt_tvalid.value = 0
+        dut.s_axi_awvalid.value = 0
+        dut.s_axi_wvalid.value = 0
+        dut.s_axi_arvalid.value = 0
+        dut.s_apb_penable.value = 1
+        await RisingEdge(dut.clk)
+        ready, data, error = level(dut.s_apb_pready), level(dut.s_apb_prdata), level(dut.s_apb_pslverr)
+        env.apb.idle()
+        env.check(ready == 1 and error == 0, f"APB access after reset: PREADY {ready}, PSLVERR {error}")
+        if self.apb == "status":
+            env.check(data == pm.STATUS_SWEEP_BUSY, f"STATUS reads {data} in the first access after reset")
+        elif self.apb == "profile":
+            env.model.write_profile_hi(15, self.profile_high)
+        else:
+            env.model.write_ctrl(pm.CTRL_ENABLE)
+        env.model.axon[self.spare] = self.spare_word
+        env.events.assert_reset(False)
+        for name in ("event", "axi_write", "axi_read", "step_req"):
+            cover_reset(f"first_cycle_{name}")
+        cover_reset("first_cycle_apb_read" if self.apb == "status" else "first_cycle_apb_write")
+        return release
+
+    async def _watch(self, limit=300, quiet=16):
+        """Record every B and R beat until both have come and the channels
+        have stayed quiet for a while."""
+        dut = self.env.dut
+        calm = 0
+        for _ in range(limit):
+            await RisingEdge(dut.clk)
+            seen = False
+            if level(dut.s_axi_bvalid) == 1 and level(dut.s_axi_bready) == 1:
+                self.responses.append(("b", level(dut.s_axi_bresp)))
+                seen = True
+            if level(dut.s_axi_rvalid) == 1 and level(dut.s_axi_rready) == 1:
+                bits = str(dut.s_axi_rdata.value)
+                beat = ReadBeat(None, level(dut.s_axi_rresp), level(dut.s_axi_rlast), level(dut.s_axi_rid), bits)
+                self.responses.append(("r", beat.field(32 * (self.read_axon & 1), 32), beat.resp, beat.last))
+                seen = True
+            calm = 0 if seen else calm + 1
+            if len(self.responses) >= 2 and calm >= quiet:
+                return
+
+    async def check(self):
+        """One write response and one read beat, nothing left of a burst cut
+        by the reset, and the spare axon written."""
+        env = self.env
+        await self.watcher
+        env.raw_axi.release()
+        kinds = [response[0] for response in self.responses]
+        env.check(kinds.count("b") == 1 and kinds.count("r") == 1, f"AXI4 responses after reset: {self.responses}")
+        expected = int(env.model.axon[self.read_axon])
+        for response in self.responses:
+            if response[0] == "b":
+                env.check(response[1] == pm.RESP_OKAY, f"write response {response[1]} after reset")
+            else:
+                seen = response[1:]
+                env.check(seen == (expected, pm.RESP_OKAY, 1), f"read {seen} after reset, model {expected:#x}")
+        env.check(
+            len(env.accepted) > 0 and env.accepted[-1][1:3] == (self.axon, 0xFFFF),
+            "event beat of the first cycle not taken",
+        )
+        await env.check_slots_kept("axon", [self.spare])
+
+
+async def reset_with_offers(env, lists, apb="status", delay=0):
+    """The reset itself, then the first-cycle checks, the sweep with no step
+    in it, and the registers unless ENABLE was set in the first cycle. Tables
+    are left to the caller."""
+    first = FirstCycle(env, lists, apb)
+    release = await first.reset(delay)
+    await env.sweep_length(release, forbid=env.mask("STATUS", "STEPPING"))
+    await first.check()
+    if apb != "enable":
+        await env.check_reset_state(status=False)
+    return first
+
+
+# ============================================================================
+# Datapath
+# ============================================================================
+@cocotb.test()
+async def test_reset_during_accumulation(dut):
+    env = ControlEnv(dut)
+    rng = env.random
+    lists = await prepare(env)
+    env.backpressure(events=0.2)
+    env.send_events(random_events(env, lists, 80) + [(LONG_LIST, 0)])
+    await wait_cycles(env, rng.randint(100, 400))
+    status = await env.status()
+    env.check(not status & env.mask("STATUS", "IDLE"), f"STATUS {status:#x}: nothing in flight at the reset")
+
+    env.backpressure()
+    await reset_with_offers(env, lists)
+    cover_reset("accumulation")
+    await tables_kept(env, lists)
+    await check_ring_swept(env)
+    await normal_step(env, lists)
+    await env.finish()
+
+
+@cocotb.test()
+async def test_reset_during_phase(dut):
+    env = ControlEnv(dut)
+    rng = env.random
+    lists = await prepare(env)
+    env.send_events(random_events(env, lists, 30, tags=(0xFFFF,)))
+    await env.wait_idle()
+    before, after = phase_models(env)
+
+    env.raise_request()
+    await env.wait_status("PHASE")
+    await wait_cycles(env, rng.randint(0, 500))
+    await reset_with_offers(env, lists, apb="profile")
+    cover_reset("phase")
+    cover_reset("step_phase")
+    await tables_kept(env, lists, neurons=False)
+    await settle_phase(env, before, after)
+    await check_ring_swept(env)
+    await normal_step(env, lists)
+    await env.finish()
+
+
+# ============================================================================
+# AXI4 bursts
+# ============================================================================
+async def interrupted_write(env, lists, region, first, words):
+    """A write burst of words from slot first, with the reset arriving while
+    a beat is offered. The host gives the burst up in reset. Returns the
+    slots of the accepted beats."""
+    dut = env.dut
+    port = env.raw_axi
+    base, slot_bytes = TABLES[region]
+    per_beat = 8 // slot_bytes
+    beats = [
+        sum(words[per_beat * i + j] << 8 * slot_bytes * j for j in range(per_beat))
+        for i in range(len(words) // per_beat)
+    ]
+    cut = env.random.randint(8, len(beats) - 8)
+
+    port.own()
+    port.drive_aw(env.regs.table_bases[base] + slot_bytes * first, len(beats))
+    await handshake(dut, dut.s_axi_awready, 200)
+    dut.s_axi_awvalid.value = 0
+    for index in range(cut):
+        port.drive_w(beats[index], last=False)
+        await handshake(dut, dut.s_axi_wready, 200)
+    port.drive_w(beats[cut], last=False)
+    await reset_with_offers(env, lists, apb="profile")
+    return range(first, first + per_beat * cut)
+
+
+@cocotb.test()
+async def test_reset_in_axi_write_burst(dut):
+    env = ControlEnv(dut)
+    rng = env.random
+    lists = await prepare(env)
+
+    # Neuron states of 256 neurons in 256 beats
+    first = 256 * rng.randrange(8)
+    old = copy.deepcopy(env.model)
+    new = {
+        n: pm.pack_neuron(rng.randint(-9000, 9000), rng.randrange(6), rng.randrange(4))
+        for n in range(first, first + 256)
+    }
+    accepted = await interrupted_write(env, lists, "neuron", first, [new[n] for n in sorted(new)])
+    cover_reset("axi_write_burst")
+    await tables_kept(env, lists, neurons=False)
+    await env.settle_slots("neuron", new, before=old.neuron_word, after=new.get, accepted=accepted)
+    await env.check_slots_kept("neuron", [n for n in ALL if n not in new])
+
+    # Synapse entries, two in a beat, away from the lists and loaded first
+    await normal_step(env, lists)
+    first = 40960 + 256 * rng.randrange(16)
+    await env.load_slots("synapse", {i: rng.getrandbits(24) for i in range(first - 8, first + 264)})
+    old = copy.deepcopy(env.model)
+    new = {i: rng.getrandbits(24) for i in range(first, first + 256)}
+    accepted = await interrupted_write(env, lists, "synapse", first, [new[i] for i in sorted(new)])
+    await tables_kept(env, lists)
+    await env.settle_slots("synapse", new, before=lambda i: int(old.synapse[i]), after=new.get, accepted=accepted)
+
+    # A full burst right after shows that nothing is left of the lost one
+    again = range(rng.randrange(0, pm.NUM_NEURONS - 64, 2), pm.NUM_NEURONS)[:64]
+    await env.load_neurons({n: (rng.randint(-50, 50), 0, rng.randrange(4)) for n in again})
+    await env.check_neurons(again)
+    await normal_step(env, lists)
+    await env.finish()
+
+
+@cocotb.test()
+async def test_reset_in_axi_read_burst(dut):
+    env = ControlEnv(dut)
+    rng = env.random
+    lists = await prepare(env)
+    port = env.raw_axi
+    first = 256 * rng.randrange(8)
+    cut = rng.randint(16, 200)
+
+    port.own()
+    port.drive_ar(env.regs.table_bases["NEURON"] + 8 * first, 256)
+    await handshake(dut, dut.s_axi_arready, 200)
+    dut.s_axi_arvalid.value = 0
+    received = []
+    while len(received) < cut:
+        dut.s_axi_rready.value = int(rng.random() < 0.7)
+        await RisingEdge(dut.clk)
+        if level(dut.s_axi_rvalid) == 1 and level(dut.s_axi_rready) == 1:
+            received.append((level(dut.s_axi_rdata), level(dut.s_axi_rresp)))
+    dut.s_axi_rready.value = 1
+    for index, (data, resp) in enumerate(received):
+        expected = env.model.neuron_word(first + index)
+        env.check(data == expected and resp == pm.RESP_OKAY,
+                  f"read beat {index} before the reset: {data} resp {resp}, model {expected:#x}")
+
+    # The first-cycle read must get one beat, and nothing of the lost burst
+    await reset_with_offers(env, lists)
+    cover_reset("axi_read_burst")
+    await tables_kept(env, lists)
+    await normal_step(env, lists)
+    await env.finish()
+
+
+# ============================================================================
+# APB access
+# ============================================================================
+@cocotb.test()
+async def test_reset_in_apb_access(dut):
+    env = ControlEnv(dut)
+    lists = await prepare(env)
+    targets = [
+        (True, env.regs.offset("STEP"), 0x4321),
+        (True, env.regs.offset("CTRL"), env.mask("CTRL", "ENABLE") | env.mask("CTRL", "RING_CLEAR")),
+        (True, env.regs.profile_hi_offsets[3], 0x1FFF),
+        (False, env.regs.offset("CNT_ACCEPTED"), 0),
+    ]
+
+    # The host holds the access for one cycle of reset, then starts the
+    # access of the first cycle
+    for phase in ("apb_setup", "apb_access"):
+        for write, address, value in targets:
+            await env.enable()
+            await env.write_step(0x0100)
+            await RisingEdge(dut.clk)
+            env.apb.setup(write, address, value)
+            if phase == "apb_access":
+                await RisingEdge(dut.clk)
+                dut.s_apb_penable.value = 1
+            await reset_with_offers(env, lists, apb="profile" if write else "status", delay=1)
+            cover_reset(phase)
+
+            # Dropping a request that was never acted on is a protocol error
+            env.drop_request()
+            env.step_released()
+            env.model.step_protocol_error()
+    await tables_kept(env, lists)
+    env.raise_request()
+    await normal_step(env, lists)
+    await env.finish()
+
+
+# ============================================================================
+# Step handshake
+# ============================================================================
+async def reset_in_handshake(dut, point):
+    env = ControlEnv(dut)
+    rng = env.random
+    lists = await prepare(env)
+    env.send_events(random_events(env, lists, 30, tags=(0xFFFF,)))
+    if point == "step_drain":
+        env.send_events([(LONG_LIST, 0xFFFF)])
+    await env.wait_events_sent()
+    before, after = phase_models(env)
+
+    # Up to step_done the controller keeps step_req high through the reset.
+    # Once it has seen step_done it lowers step_req, here in the reset, and
+    # raises it again for the next step.
+    env.raise_request()
+    in_step = point in ("step_request", "step_drain")
+    if point == "step_request":
+        await RisingEdge(dut.clk)
+    elif point == "step_drain":
+        await wait_cycles(env, rng.randint(20, 150))
+        status = await env.status()
+        env.check(status & env.mask("STATUS", "STEPPING") and not status & env.mask("STATUS", "PHASE"),
+                  f"STATUS {status:#x} shows no drain")
+    else:
+        await env.wait_done(1)
+        if point == "step_done_high":
+            await wait_cycles(env, rng.randint(0, 10))
+        else:
+            env.drop_request()
+            await RisingEdge(dut.clk)
+    await reset_with_offers(env, lists, apb="status" if in_step else "profile")
+    cover_reset(point)
+
+    await tables_kept(env, lists, neurons=not in_step)
+    if in_step:
+        await settle_phase(env, before, after)
+    await check_ring_swept(env)
+    await normal_step(env, lists)
+    await env.finish()
+
+
+@cocotb.test()
+async def test_reset_step_request(dut):
+    await reset_in_handshake(dut, "step_request")
+
+
+@cocotb.test()
+async def test_reset_step_drain(dut):
+    await reset_in_handshake(dut, "step_drain")
+
+
+@cocotb.test()
+async def test_reset_step_done_high(dut):
+    await reset_in_handshake(dut, "step_done_high")
+
+
+@cocotb.test()
+async def test_reset_step_req_dropped(dut):
+    await reset_in_handshake(dut, "step_req_dropped")
+
+
+@cocotb.test()
+async def test_reset_egress_backpressured(dut):
+    env = ControlEnv(dut)
+    rng = env.random
+    lists = await prepare(env)
+    await env.load_neurons({n: (0, 0, 1) for n in ALL})
+    before, after = phase_models(env)
+
+    env.spikes.pause = True
+    env.raise_request()
+    for _ in range(2000):
+        await RisingEdge(dut.clk)
+        if level(dut.m_axis_spk_tvalid) == 1:
+            break
+    env.check(level(dut.m_axis_spk_tvalid) == 1, "no spike beat offered")
+    await wait_cycles(env, rng.randint(5, 700))
+
+    # With tready high from the first cycle, no spike beat may follow
+    first = FirstCycle(env, lists)
+    release = await first.reset()
+    env.spikes.pause = False
+    cover_reset("egress_backpressure")
+    await env.sweep_length(release, forbid=env.mask("STATUS", "STEPPING"))
+    await first.check()
+    await env.check_reset_state(status=False)
+    env.check(not env.spikes_this_step, f"{len(env.spikes_this_step)} spike beats sent after the reset")
+    await tables_kept(env, lists, neurons=False)
+    await settle_phase(env, before, after)
+    await normal_step(env, lists)
+    await env.finish()
+
+
+# ============================================================================
+# Every port in the first cycle after a reset with no traffic
+# ============================================================================
+@cocotb.test()
+async def test_first_cycle_after_reset(dut):
+    env = ControlEnv(dut)
+    lists = await prepare(env)
+    await reset_with_offers(env, lists, apb="status")
+    await normal_step(env, lists)
+
+    # With ENABLE set in the first cycle, the waiting request runs on the reset
+    # profiles once the sweep has ended
+    await reset_with_offers(env, lists, apb="enable")
+    await env.finish_request()
+    await env.check_all(neurons=ALL, ring_neurons=range(RING_WINDOW))
+    await env.finish()
+
+
+# ============================================================================
+# Coverage
+# ============================================================================
+@cocotb.test()
+async def test_coverage_report(dut):
+    missing = report(dut._log, "reset")
+    assert not missing, f"{len(missing)} bins never hit: {', '.join(missing)}"
