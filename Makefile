@@ -76,7 +76,7 @@ include murphi/model.mk
 # Mutants
 # ============================================================================
 # A unit's mutants run here from the landing in which its own tests pass.
-MUTANT_UNITS ?= common syn_fetch
+MUTANT_UNITS ?= common syn_fetch ring_bank
 
 .PHONY: mutants
 mutants:
