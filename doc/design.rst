@@ -218,3 +218,21 @@ grants a held request within eight cycles.
 
 The table port does not request a neuron word while ``seq_regs_phase_busy``
 is high.
+
+.. include:: design_ingress.rst
+
+.. include:: design_fetch.rst
+
+.. include:: design_router.rst
+
+.. include:: design_ring_bank.rst
+
+.. include:: design_lane.rst
+
+.. include:: design_egress.rst
+
+.. include:: design_seq.rst
+
+.. include:: design_regs.rst
+
+.. include:: design_table_port.rst
