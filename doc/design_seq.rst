@@ -29,7 +29,7 @@ its pulse and the sweep and dispatch levels are simple gates on registers.
      - The request is acted on. STATUS.STEPPING is set from the first cycle
        of this state
      - The counter of epoch ``(N - 1) mod 2`` is zero and no event of that
-       epoch is accepted in the same cycle
+       epoch is accepted in this or the previous cycle
    * - HOLD
      - Drained, a profile commit is pending
      - ``regs_seq_profile_pending`` is low
@@ -60,7 +60,10 @@ In-flight counters and drain
 ----------------------------
 
 Each epoch has an 18-bit counter. The updates in one cycle are added together
-before the register is written, as listed below.
+before the register is written, as listed below. The acceptance is registered
+first (``accept_q`` with its epoch) and added one cycle later, because it is
+decided by the tag compare on ``s_axis_evt_tdata``, which arrives 750 ps into
+the cycle.
 
 .. list-table::
    :header-rows: 1
@@ -68,7 +71,7 @@ before the register is written, as listed below.
 
    * - Source
      - Change to the counter of the given epoch
-   * - ``ingress_seq_accept``
+   * - ``ingress_seq_accept``, one cycle later
      - plus one
    * - ``ingress_seq_lookup`` with ``ingress_seq_lookup_length``
      - plus the length, minus one
@@ -77,9 +80,16 @@ before the register is written, as listed below.
 
 The drain and retirement rules follow decisions S1 and S2 of *Phoebe-SNN neuron
 engine: protocol models*, section 1.4. The counter register lags the acceptance
-by one cycle. The drain test therefore also requires that no event of the
-drained epoch is accepted in the same cycle. Lookups and retirements need no
-such term, because they cannot make a zero counter non-zero. From the cycle after the drain, ``seq_ingress_drain_done``
+by two cycles. The drain test therefore also requires that no event of the
+drained epoch is accepted in the same cycle or held in ``accept_q``, and the
+idle and ring clear tests require the same for either epoch. The count of
+the protocol models is the register plus ``accept_q`` plus the acceptance of
+the cycle, so the drain completes in the first cycle in which that count is
+zero. Lookups and retirements need no such term, because they cannot make a
+zero count non-zero.
+An event is looked up three cycles after its acceptance at the earliest, by
+which time the register holds it, so a lookup of an empty list never takes the
+register below zero. From the cycle after the drain, ``seq_ingress_drain_done``
 makes the ingress drop events tagged N-1 as late, so the counter of the drained
 epoch stays at zero through the phase. The flag falls in the cycle in which
 ``seq_step_change`` is high.
@@ -140,7 +150,7 @@ cleared, because the drain of that step can depend on events tagged N-1 that
 are still queued, and a step that has started must complete.
 
 A ring clear is acted on only in IDLE, with ENABLE clear in the same write, both
-counters zero and no event accepted in the same cycle. It then pulses
+counters zero and no event accepted in this or the previous cycle. It then pulses
 ``seq_sweep_start`` in the next cycle and arms the sweep flag. A ring clear
 during a sweep that is already running is taken without a second start. In
 every other case ``seq_regs_ring_clear_err`` pulses and nothing else happens.
@@ -161,7 +171,8 @@ The status levels and pulses given to the registers are listed below.
    * - ``seq_regs_phase_busy``
      - Phase start to the last lane state write, inclusive
    * - ``seq_regs_idle``
-     - IDLE, no sweep, both counters zero and no acceptance, one cycle late
+     - IDLE, no sweep, both counters zero and no acceptance in this or the
+       previous cycle, one cycle late
    * - ``seq_regs_sweep_busy``
      - Sweep armed or running
    * - ``seq_regs_step_done``
@@ -170,7 +181,10 @@ The status levels and pulses given to the registers are listed below.
      - Phase start to the last lane state write, inclusive, saturating at
        65,535, with a one-cycle valid pulse
 
-The checker asserts the drain rule at the phase start and through the phase,
-that neither counter underflows or overflows, the lane lockstep, the
-``step_done`` rules of both handshake cases, and that sweeps and STEP writes
-happen only when allowed.
+The checker asserts the drain rule at the phase start (counter and
+``accept_q``) and through the phase, that neither counter underflows or
+overflows, the lane lockstep, the ``step_done`` rules of both handshake cases,
+and that sweeps and STEP writes happen only when allowed. A fall of
+``step_req`` is checked for ``seq_regs_step_req_err`` only from the second
+cycle after reset, because the sequencer starts from a cleared copy of
+``step_req``.

@@ -73,13 +73,29 @@ module pb_step_seq
   // ==========================================================================
   // In-flight counters
   // ==========================================================================
-  logic       [  INFLIGHT_W-1:0] inflight_q     [2];
-  logic       [BankRetiredW-1:0] retired_epoch  [2];
-  logic       [  INFLIGHT_W-1:0] inflight_add   [2];
-  logic       [  INFLIGHT_W-1:0] inflight_sub   [2];
+  logic       [  INFLIGHT_W-1:0] inflight_q      [2];
+  logic       [BankRetiredW-1:0] retired_epoch   [2];
+  logic       [  INFLIGHT_W-1:0] inflight_add    [2];
+  logic       [  INFLIGHT_W-1:0] inflight_sub    [2];
+  logic                          accept_q;
+  logic                          accept_epoch_q;
   logic                          previous_epoch;
+  logic                          accept_previous;
   logic                          inflight_empty;
   logic                          drain_ok;
+
+  // The acceptance comes straight from the event port's tag compare, so it
+  // is registered before it joins the counter adders. Until then the drain
+  // and empty tests see it as a separate term.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_q       <= 1'b0;
+      accept_epoch_q <= 1'b0;
+    end else begin
+      accept_q <= ingress_seq_accept;
+      if (ingress_seq_accept) accept_epoch_q <= ingress_seq_accept_epoch;
+    end
+  end
 
   always_comb begin
     for (int unsigned e = 0; e < 2; e++) begin
@@ -89,7 +105,7 @@ module pb_step_seq
       end
       inflight_add[e] = '0;
       inflight_sub[e] = INFLIGHT_W'(retired_epoch[e]);
-      if (ingress_seq_accept && (ingress_seq_accept_epoch == e[0])) begin
+      if (accept_q && (accept_epoch_q == e[0])) begin
         inflight_add[e] = inflight_add[e] + 1'b1;
       end
       if (ingress_seq_lookup && (ingress_seq_lookup_epoch == e[0])) begin
@@ -109,12 +125,14 @@ module pb_step_seq
     end
   end
 
-  // The counter is one cycle behind acceptance, so an event of the drained
-  // epoch accepted in this cycle holds the drain off by itself.
+  // The counter is two cycles behind acceptance, so an event of the drained
+  // epoch accepted in this or the previous cycle holds the drain off.
   assign previous_epoch = !step_q[0];
-  assign drain_ok = (inflight_q[previous_epoch] == '0)
-                 && !(ingress_seq_accept && (ingress_seq_accept_epoch == previous_epoch));
-  assign inflight_empty = (inflight_q[0] == '0) && (inflight_q[1] == '0) && !ingress_seq_accept;
+  assign accept_previous = (ingress_seq_accept && (ingress_seq_accept_epoch == previous_epoch))
+                        || (accept_q && (accept_epoch_q == previous_epoch));
+  assign drain_ok = (inflight_q[previous_epoch] == '0) && !accept_previous;
+  assign inflight_empty = (inflight_q[0] == '0) && (inflight_q[1] == '0)
+                       && !ingress_seq_accept && !accept_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -284,6 +284,8 @@ bind pb_step_seq pb_step_seq_chk u_pb_step_seq_chk (
     .inflight_q              (inflight_q),
     .inflight_add            (inflight_add),
     .inflight_sub            (inflight_sub),
+    .accept_q                (accept_q),
+    .accept_epoch_q          (accept_epoch_q),
     .early_drop_q            (early_drop_q)
 );
 

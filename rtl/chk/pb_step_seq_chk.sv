@@ -34,9 +34,11 @@ module pb_step_seq_chk
     input logic seq_regs_step_wr_err,
     input logic seq_regs_step_req_err,
 
-    input logic [INFLIGHT_W-1:0] inflight_q  [2],
-    input logic [INFLIGHT_W-1:0] inflight_add[2],
-    input logic [INFLIGHT_W-1:0] inflight_sub[2],
+    input logic [INFLIGHT_W-1:0] inflight_q    [2],
+    input logic [INFLIGHT_W-1:0] inflight_add  [2],
+    input logic [INFLIGHT_W-1:0] inflight_sub  [2],
+    input logic                  accept_q,
+    input logic                  accept_epoch_q,
     input logic                  early_drop_q
 );
 
@@ -64,7 +66,8 @@ module pb_step_seq_chk
   // ==========================================================================
   a_drained_at_phase_start :
   assert property (@(posedge clk) disable iff (!rst_n)
-    seq_phase_start |-> inflight_q[previous_epoch] == '0);
+    seq_phase_start |-> inflight_q[previous_epoch] == '0
+        && !(accept_q && accept_epoch_q == previous_epoch));
 
   a_drained_in_phase :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -133,8 +136,12 @@ module pb_step_seq_chk
   a_done_early_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) step_done && early_drop_q |=> !step_done);
 
+  // The sampled step_req of the last reset cycle is not compared, because
+  // the sequencer starts from a cleared copy of it
   a_early_drop_flagged :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && $past(
+      rst_n
+  ) && $fell(
       step_req
   ) && !step_done |=> seq_regs_step_req_err);
 
