@@ -23,17 +23,22 @@ Scan
 ----
 
 The scan register holds the unsent bits of one map word. In each cycle the
-lowest set bit is isolated as ``x & -x``, encoded by six OR trees into the bit
-number, and pushed to the output buffer as neuron ``64 w + bit``. The bit is
-then removed with an exclusive OR. The next complete word is loaded in the same
-cycle that the last bit of the current word leaves, so word boundaries cost no
-cycle. A word without spikes takes one cycle. The scan never passes the fill
-pointer.
+lowest set bit is found with a prefix OR of six levels, which marks every bit
+that has a set bit below it. The lowest set bit is the one set bit without such
+a mark. It is encoded by six OR trees into the bit number and pushed to the
+output buffer as neuron ``64 w + bit``, and the marked bits are kept for the
+next cycle. The next complete word is loaded in the same cycle that the last
+bit of the current word leaves, so word boundaries cost no cycle. A word
+without spikes takes one cycle. The scan never passes the fill pointer.
 
-The loop from the scan register back to itself contains one 64-bit negation, a
-64-bit zero detector and the load multiplexer. The word select from the map is
-a 32-to-1 multiplexer in parallel with it. Synthesis of the egress alone at the
-slow corner meets 2.5 ns, with this loop as the latest path.
+The load decision does not wait for the prefix OR. A binary tree of six levels
+over the word computes whether any bit and whether more than one bit is set,
+and the word is loaded when the output buffer is ready and at most one bit is
+left, or when no bit is left. A two's complement form ``x & -x`` is avoided
+because its carry ripples across all 64 bits. The word select from the map is
+a 32-to-1 multiplexer in parallel with the loop. In full-design synthesis at
+the slow corner the egress has about 0.7 ns of slack, and its latest path runs
+from the scan register through the bit encoder into the output buffer.
 
 Output stream
 -------------
@@ -42,7 +47,9 @@ The output buffer is a two-entry skid buffer (``pb_skid``) with registered
 valid, data and ready, so ``m_axis_spk_tvalid`` and ``m_axis_spk_tdata`` come
 straight from flops. The beat carries the neuron number, zero in the reserved
 bits, and the step number captured from ``seq_egress_step`` at
-``seq_egress_start``. ``egress_regs_spike`` pulses for every beat accepted.
+``seq_egress_start``. ``egress_regs_spike`` pulses in the cycle after every
+beat accepted. It is registered so that the 32-bit spike counter of the
+registers does not start at the ``m_axis_spk_tready`` port.
 While ``m_axis_spk_tready`` is low, the buffer fills and the scan holds its
 position.
 

@@ -126,30 +126,60 @@ module pb_spike_egress
   // ==========================================================================
   // Scan
   // ==========================================================================
-  logic [MapCountW-1:0] scan_word_q;
-  logic [MapWordAW-1:0] scan_base_q;
-  logic [ MapWordW-1:0] scan_bits_q;
-  logic [ MapWordW-1:0] lowest_one;
-  logic [ MapWordW-1:0] bits_after;
-  logic [     BitW-1:0] lowest_bit;
-  logic                 scan_has_bit;
-  logic                 scan_load;
-  logic                 beat_push;
-  logic                 beat_ready;
+  logic [ MapCountW-1:0] scan_word_q;
+  logic [ MapWordAW-1:0] scan_base_q;
+  logic [  MapWordW-1:0] scan_bits_q;
+  logic [  MapWordW-1:0] prefix_or    [BitW+1];
+  logic [  MapWordW-1:0] lower_set;
+  logic [  MapWordW-1:0] lowest_one;
+  logic [  MapWordW-1:0] bits_above;
+  logic [  MapWordW-1:0] bits_after;
+  logic [2*MapWordW-2:0] tree_any;
+  logic [2*MapWordW-2:0] tree_many;
+  logic                  scan_many;
+  logic                  scan_drained;
+  logic [      BitW-1:0] lowest_bit;
+  logic                  scan_has_bit;
+  logic                  scan_load;
+  logic                  beat_push;
+  logic                  beat_ready;
 
-  assign scan_has_bit = |scan_bits_q;
-  assign beat_push    = scan_has_bit && beat_ready;
+  assign beat_push = scan_has_bit && beat_ready;
 
-  // Lowest set bit, isolated and encoded
-  assign lowest_one   = scan_bits_q & (~scan_bits_q + 1'b1);
+  // Any and more than one set bit, from a binary tree whose leaves are the
+  // word bits, so the load decision does not wait for the prefix OR
+  assign tree_any[2*MapWordW-2:MapWordW-1] = scan_bits_q;
+  assign tree_many[2*MapWordW-2:MapWordW-1] = '0;
+  for (genvar n = 0; n < MapWordW - 1; n++) begin : g_tree
+    assign tree_any[n] = tree_any[2*n+1] || tree_any[2*n+2];
+    assign tree_many[n] = tree_many[2*n+1] || tree_many[2*n+2]
+                       || (tree_any[2*n+1] && tree_any[2*n+2]);
+  end
+
+  assign scan_has_bit = tree_any[0];
+  assign scan_many    = tree_many[0];
+
+  // Prefix OR in log2 levels, so bit i of lower_set is set when any bit
+  // below i is. A two's complement x & -x would ripple across the word.
+  assign prefix_or[0] = scan_bits_q;
+  for (genvar k = 0; k < BitW; k++) begin : g_prefix
+    assign prefix_or[k+1] = prefix_or[k] | (prefix_or[k] << (1 << k));
+  end
+
+  assign lower_set  = prefix_or[BitW] << 1;
+  assign lowest_one = scan_bits_q & ~lower_set;
+  assign bits_above = scan_bits_q & lower_set;
+
+  // Lowest set bit encoded
   for (genvar k = 0; k < BitW; k++) begin : g_encode
     assign lowest_bit[k] = |(lowest_one & BitMasks[k]);
   end
 
   // The next word is loaded in the cycle the last bit leaves, to keep one
   // beat a cycle across word boundaries.
-  assign bits_after = beat_push ? (scan_bits_q ^ lowest_one) : scan_bits_q;
-  assign scan_load  = (bits_after == '0) && (scan_word_q < fill_q);
+  assign bits_after   = beat_push ? bits_above : scan_bits_q;
+  assign scan_drained = beat_ready ? !scan_many : !scan_has_bit;
+  assign scan_load    = scan_drained && (scan_word_q < fill_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -200,6 +230,10 @@ module pb_spike_egress
   assign out_beat.neuron   = out_neuron;
   assign m_axis_spk_tdata  = out_beat;
 
-  assign egress_regs_spike = m_axis_spk_tvalid && m_axis_spk_tready;
+  // Registered so that the spike counter does not hang off the tready port
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) egress_regs_spike <= 1'b0;
+    else egress_regs_spike <= m_axis_spk_tvalid && m_axis_spk_tready;
+  end
 
 endmodule

@@ -88,7 +88,10 @@ module pb_spike_egress_chk
   ));
 
   a_spike_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) egress_regs_spike == beat_fire);
+  assert property (@(posedge clk) disable iff (!rst_n) beat_fire |=> egress_regs_spike);
+
+  a_spike_pulse_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) !beat_fire |=> !egress_regs_spike);
 
   // ==========================================================================
   // Beat content and order
