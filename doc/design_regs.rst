@@ -10,14 +10,21 @@ sequencer come from flops.
 APB timing
 ----------
 
-Read data and the error answer are computed in the setup phase and registered,
-so PRDATA and PSLVERR are flops in the access phase. A read therefore returns
-the value of the register in the setup cycle. A write takes effect at the end
-of the access cycle in which PREADY is high, and the register shows the new
-value from the next cycle. PREADY is a flop that is cleared by reset and set in
-the first cycle after it. It is low in an access phase only for a PROFILE_HI
-write that arrives while a profile commit is pending. Unmapped addresses answer
+The address is decoded in the setup phase. Read data, the error answer and
+the write target (CTRL, STEP, ERROR, PROFILE_LO, PROFILE_HI and the profile
+index) are registered there, so PRDATA and PSLVERR are flops in the access
+phase and a write in the access phase needs only PENABLE, PREADY and PWDATA.
+A read therefore returns the value of the register in the setup cycle. A write
+takes effect at the end of the access cycle in which PREADY is high, and the
+register shows the new value from the next cycle. Unmapped addresses answer
 with PSLVERR, a read of them returns zero, and a write to them has no effect.
+
+PREADY is a flop that is cleared by reset and set in the first cycle after it.
+It is low in an access phase only for a PROFILE_HI write that arrives while a
+profile commit is pending, and in the first cycle after reset. A transfer whose
+setup phase is in the first cycle after reset completes without a wait state.
+The decoded write target is cleared by reset, so an access phase that belongs
+to a setup phase in reset completes with no effect.
 
 Control and status
 ------------------
@@ -113,9 +120,12 @@ Checker
 
 ``pb_regs_chk`` checks the APB handshake (setup followed by access, address
 and data held while PREADY is low, PREADY low in reset), that PREADY is low
-only for a PROFILE_HI write during a pending commit, that the ring clear and
-STEP write outputs are single-cycle pulses, that a pending commit lands once
-the phase has ended and that the profiles do not change during a phase. Each
-counter is compared with a shadow register that adds every increment, and
-each error flag is checked to be set by its pulse, kept until cleared and
-never set without a pulse.
+only for a PROFILE_HI write during a pending commit or in the first cycle
+after reset, that the ring clear and STEP write outputs are single-cycle
+pulses, that a pending commit lands once the phase has ended and that the
+profiles do not change during a phase. Each counter is compared with a shadow
+register that adds every increment, and each error flag is checked to be set
+by its pulse, kept until cleared and never set without a pulse. The two rules
+of the APB master apply only to phases sampled out of reset, because the
+master is not reset with the block and may finish an access that began in
+reset.

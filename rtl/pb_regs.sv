@@ -88,28 +88,34 @@ module pb_regs
   // ==========================================================================
   // APB handshake
   // ==========================================================================
-  logic             live_q;
-  logic             hi_write_q;
-  logic             pslverr_q;
-  logic [     31:0] prdata_q;
+  logic                     live_q;
+  logic                     hi_write_q;
+  logic                     lo_write_q;
+  logic                     ctrl_write_q;
+  logic                     step_write_q;
+  logic                     error_write_q;
+  logic [PROFILE_IDX_W-1:0] write_index_q;
+  logic                     pslverr_q;
+  logic [             31:0] prdata_q;
 
-  logic             apb_setup;
-  logic             apb_access;
-  logic             apb_write;
-  logic [WordW-1:0] setup_word;
-  logic [WordW-1:0] access_word;
-  logic             setup_mapped;
-  logic             setup_profile;
-  logic [     31:0] setup_rdata;
-  logic             profile_pending_q;
+  logic                     apb_setup;
+  logic                     apb_access;
+  logic                     apb_write;
+  logic                     setup_write;
+  logic [        WordW-1:0] setup_word;
+  logic                     setup_mapped;
+  logic                     setup_profile;
+  logic [PROFILE_IDX_W-1:0] setup_index;
+  logic [             31:0] setup_rdata;
+  logic                     profile_pending_q;
 
   assign apb_setup = s_apb_psel && !s_apb_penable;
   assign apb_access = s_apb_psel && s_apb_penable;
+  assign setup_write = s_apb_pwrite;
   assign setup_word = s_apb_paddr[APB_ADDR_W-1:2];
-  assign access_word = s_apb_paddr[APB_ADDR_W-1:2];
 
   assign s_apb_pready = live_q && !(hi_write_q && profile_pending_q);
-  assign apb_write = apb_access && s_apb_pwrite && s_apb_pready && !pslverr_q;
+  assign apb_write = apb_access && s_apb_pready && !pslverr_q;
 
   assign setup_profile = (setup_word >= RegProfileBase)
       && (setup_word < RegProfileBase + WordW'(2 * NUM_PROFILES));
@@ -122,18 +128,28 @@ module pb_regs
     end
   end
 
-  // Read data and the error answer are taken in the setup phase, so the
-  // outputs come straight from flops.
+  // Read data, the error answer and the write target are all decoded in the
+  // setup phase, so the access phase sees flops only.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      live_q     <= 1'b0;
-      hi_write_q <= 1'b0;
-      pslverr_q  <= 1'b0;
+      live_q        <= 1'b0;
+      hi_write_q    <= 1'b0;
+      lo_write_q    <= 1'b0;
+      ctrl_write_q  <= 1'b0;
+      step_write_q  <= 1'b0;
+      error_write_q <= 1'b0;
+      write_index_q <= '0;
+      pslverr_q     <= 1'b0;
     end else begin
       live_q <= 1'b1;
       if (apb_setup) begin
-        hi_write_q <= s_apb_pwrite && setup_profile && setup_word[0];
-        pslverr_q  <= !setup_mapped;
+        hi_write_q    <= setup_write && setup_profile && setup_word[0];
+        lo_write_q    <= setup_write && setup_profile && !setup_word[0];
+        ctrl_write_q  <= setup_write && (setup_word == RegCtrl);
+        step_write_q  <= setup_write && (setup_word == RegStep);
+        error_write_q <= setup_write && (setup_word == RegError);
+        write_index_q <= setup_index;
+        pslverr_q     <= !setup_mapped;
       end
     end
   end
@@ -163,18 +179,18 @@ module pb_regs
     end else begin
       ring_clear_q <= 1'b0;
       step_wr_q    <= 1'b0;
-      if (apb_write && access_word == RegCtrl) begin
+      if (apb_write && ctrl_write_q) begin
         enable_q     <= s_apb_pwdata[0];
         ring_clear_q <= s_apb_pwdata[1];
       end
-      if (apb_write && access_word == RegStep) begin
+      if (apb_write && step_write_q) begin
         step_wr_q    <= 1'b1;
         step_wdata_q <= s_apb_pwdata[STEP_W-1:0];
       end
     end
   end
 
-  assign counter_clear       = apb_write && access_word == RegCtrl && s_apb_pwdata[2];
+  assign counter_clear       = apb_write && ctrl_write_q && s_apb_pwdata[2];
 
   assign regs_seq_enable     = enable_q;
   assign regs_seq_ring_clear = ring_clear_q;
@@ -197,7 +213,7 @@ module pb_regs
     ingress_regs_late
   };
 
-  assign error_clear = (apb_write && access_word == RegError) ? s_apb_pwdata[ErrorW-1:0] : '0;
+  assign error_clear = (apb_write && error_write_q) ? s_apb_pwdata[ErrorW-1:0] : '0;
 
   // A flag raised in the cycle of its clearing write stays set
   always_ff @(posedge clk or negedge rst_n) begin
@@ -255,13 +271,11 @@ module pb_regs
   logic        [PROFILE_IDX_W-1:0] pending_index_q;
 
   logic                            hi_write;
-  logic        [PROFILE_IDX_W-1:0] hi_index;
   pb_profile_t                     hi_value;
   logic                            commit_now;
   logic                            commit_pending;
 
-  assign hi_write       = apb_write && access_word >= RegProfileBase && access_word[0];
-  assign hi_index       = PROFILE_IDX_W'((access_word - RegProfileBase) >> 1);
+  assign hi_write       = apb_write && hi_write_q;
   assign hi_value       = pb_profile_t'({s_apb_pwdata[ProfileHiW-1:0], staging_q});
 
   assign commit_pending = profile_pending_q && !seq_regs_phase_busy;
@@ -275,7 +289,7 @@ module pb_regs
       pending_value_q <= '0;
       pending_index_q <= '0;
     end else begin
-      if (apb_write && access_word >= RegProfileBase && !access_word[0]) begin
+      if (apb_write && lo_write_q) begin
         staging_q <= s_apb_pwdata;
       end
 
@@ -285,10 +299,10 @@ module pb_regs
         profile_pending_q          <= 1'b0;
       end
       if (commit_now) begin
-        profile_q[hi_index] <= hi_value;
+        profile_q[write_index_q] <= hi_value;
       end else if (hi_write) begin
         profile_pending_q <= 1'b1;
-        pending_index_q   <= hi_index;
+        pending_index_q   <= write_index_q;
         pending_value_q   <= hi_value;
       end
     end
@@ -300,17 +314,16 @@ module pb_regs
   // ==========================================================================
   // Read data
   // ==========================================================================
-  logic [  PROFILE_IDX_W:0] profile_word;
-  logic [PROFILE_IDX_W-1:0] read_index;
+  logic [PROFILE_IDX_W:0] profile_word;
 
   assign profile_word = (PROFILE_IDX_W + 1)'(setup_word - RegProfileBase);
-  assign read_index   = profile_word[PROFILE_IDX_W:1];
+  assign setup_index  = profile_word[PROFILE_IDX_W:1];
 
   always_comb begin
     setup_rdata = '0;
     if (setup_profile) begin
-      if (profile_word[0]) setup_rdata = 32'(profile_q[read_index][PROFILE_W-1:ProfileLoW]);
-      else setup_rdata = profile_q[read_index][ProfileLoW-1:0];
+      if (profile_word[0]) setup_rdata = 32'(profile_q[setup_index][PROFILE_W-1:ProfileLoW]);
+      else setup_rdata = profile_q[setup_index][ProfileLoW-1:0];
     end else if (setup_mapped) begin
       case (setup_word)
         RegId:          setup_rdata = IdValue;
