@@ -144,7 +144,7 @@ are listed below.
      - Stimulus and checks
      - Cover points
    * - ``accum_random_window``
-     - 42 lists at random alignments, two of them past index 65,535, and 250
+     - 42 lists at random alignments, one of them past index 65,535, and 250
        events per window with tags N-1, N and out of window in random order,
        at N = 0xFFF9 and 0x1234. Stalls on every port.
      - late, out_of_window, list_length_zero, list_wraps, list_alignment_*
@@ -169,6 +169,14 @@ are listed below.
        and in the first cycle after it, tables read back, counters and STEP
        at their reset values, then events on the swept ring.
      - reset_mid_traffic
+   * - ``accum_ready_after_reset``
+     - Every port is checked ready in the first cycle after a reset at
+       power-up and after one in mid-traffic.
+     -
+   * - ``accum_case_r5_spacing``
+     - Two contributions to one ring word separated by 0 to 7 operations of
+       other banks (ring bank model case R-5).
+     - back_to_back_one_neuron
 
 Steps
 -----
@@ -227,20 +235,46 @@ phase updates every neuron, and run the barrier model. They are listed below.
    * - ``step_protocol_and_step_writes``
      - STEP write while idle, STEP write while a step is in progress, an
        event tagged N-1 after the drain, early drop, rise while done, a
-       profile write during a phase, an unmapped APB read and write.
+       profile write during a phase with STATUS.PROFILE_PENDING, an unmapped
+       APB read and write.
      - step_req_early_drop, step_req_while_done, step_write_while_stepping,
        profile_commit_pending, apb_unmapped
+   * - ``step_case_s1_ahead_then_late``
+     - Step protocol model case S-1: an event tagged N, then one tagged N-1,
+       which is late.
+     - late
+   * - ``step_case_s2_epoch_pair``
+     - Case S-2: two delay-1 entries tagged N-1 and one delay-16 entry tagged
+       N for one neuron, then 17 steps. The neuron fires at steps 0 and 16
+       only.
+     - step_with_spikes
+   * - ``step_case_s3_delay16_tag_n_minus_1``
+     - Case S-3: one delay-16 entry tagged N-1. The neuron fires at step 15
+       only.
+     - step_with_spikes
+   * - ``step_case_s4_drain_waits``
+     - Case S-4: tag N-1 entries held behind 2,048 contributions into their
+       bank when ``step_req`` rises. Their weight is in the charge of step N.
+     -
+   * - ``step_case_ring_clear_alignment``
+     - Ring bank model cases R-1, R-2, R-3 and R-6: delay-16 contributions to
+       lanes 0 and 1 of word 0 of bank 0, offered 0 to 45 cycles after
+       ``step_req`` rises in 16 steps, so that they meet the first Clear of
+       the phase at every offset, then 16 steps that bring them through the
+       neurons.
+     - delay16_onto_cleared_slot
 
 Design review findings
 ----------------------
 
-The findings of the design review map to the tests below.
+The findings of the design review and the counterexamples of the protocol
+models map to the tests below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 90
+   :widths: 20 80
 
-   * - Finding
+   * - Finding or case
      - Tests
    * - 1
      - ``step_delay16_wrap``, ``perf_phase_delay16``
@@ -254,6 +288,14 @@ The findings of the design review map to the tests below.
      - ``perf_phase_random_targets``, ``perf_phase_hot_neuron``
    * - 7
      - ``step_ring_read_in_phase``
+   * - S-1 to S-4
+     - ``step_case_s1_ahead_then_late`` to ``step_case_s4_drain_waits``
+   * - R-1, R-2, R-3, R-6
+     - ``step_case_ring_clear_alignment``
+   * - R-4
+     - ``accum_epoch_pair_backlog``
+   * - R-5
+     - ``accum_case_r5_spacing``
 
 Performance
 ===========
@@ -269,6 +311,11 @@ than the true window, so a figure errs low.
 The phase figure is taken from CNT_RETIRED samples inside the phase, each
 followed by a STATUS read that still shows PHASE, with the ingress still
 offering events when the phase ends. PHASE_CYCLES is read after the step.
+
+A hot neuron whose list alternates delay 16 and delay 1 cannot combine, so
+its rate is bounded at one per cycle, and every conflict of a delay-16
+accumulate with a Clear costs a cycle. Its figure during a phase is reported
+but not judged against the target.
 
 Each performance test prints one line ``FIGURE name value`` per figure and
 fails below its target. The figures and targets are listed below.
@@ -299,8 +346,10 @@ fails below its target. The figures and targets are listed below.
      - ``phase_accum_delay16_per_cycle``
      - at least 2
    * - ``perf_phase_hot_neuron``
-     - ``phase_hot_neuron_per_cycle``
-     - at least 1
+     - ``phase_hot_neuron_one_slot_per_cycle``,
+       ``phase_hot_neuron_any_slot_per_cycle``,
+       ``phase_hot_neuron_alternating_per_cycle``
+     - at least 1, the last reported only
 
 Cover points
 ============

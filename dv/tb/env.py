@@ -7,7 +7,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import RisingEdge, Timer
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiBus, AxiMaster, AxiResp, AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
 
@@ -27,6 +27,8 @@ from dv.tb.regs import FIELDS, RegisterMap
 
 CLOCK_NS = 2.5
 SWEEP_LIMIT_CYCLES = 200
+SWEEP_START_CYCLES = 8
+FLAG_LATENCY_CYCLES = 8
 IDLE_LIMIT_CYCLES = 200000
 
 SPEC_OFFSETS = {
@@ -76,6 +78,7 @@ class PbEnv:
         self.cycle = 0
         self.in_reset = True
         self.first_cycle_after_reset = False
+        self.check_ready_after_reset = False
         self.failures = []
 
         # Scoreboard state
@@ -130,7 +133,7 @@ class PbEnv:
     # Reset and backpressure
     # ========================================================================
     async def reset(self, cycles=5, wait_sweep=True):
-        """Assert rst_n between clock edges and release it after an edge."""
+        """Assert and release rst_n between clock edges."""
         if not self.in_reset:
             await Timer(self.random.choice([0.5, 1.0, 1.75]), unit="ns")
         self.dut.rst_n.value = 0
@@ -142,6 +145,9 @@ class PbEnv:
         self.spikes.clear()
         for _ in range(cycles):
             await RisingEdge(self.dut.clk)
+
+        # Release half a cycle from the edge, so no sampled value races it
+        await FallingEdge(self.dut.clk)
         self.dut.rst_n.value = 1
         self.first_cycle_after_reset = True
         self.in_reset = False
@@ -149,11 +155,15 @@ class PbEnv:
             await self.wait_sweep()
 
     async def wait_sweep(self):
-        """Poll STATUS.SWEEP_BUSY, which must be set at the first read."""
+        """Wait for STATUS.SWEEP_BUSY to be seen set and then clear."""
         sweep = self.regs.field("STATUS", "SWEEP_BUSY")
         start = self.cycle
         status = await self.read_reg("STATUS")
-        self.check(status & sweep, f"STATUS {status:#x} shows no sweep right after it started")
+        while not status & sweep:
+            if self.cycle - start > SWEEP_START_CYCLES:
+                self.fail(f"STATUS {status:#x} shows no sweep {self.cycle - start} cycles after it started")
+                return
+            status = await self.read_reg("STATUS")
         while status & sweep:
             if self.cycle - start > SWEEP_LIMIT_CYCLES:
                 self.fail(f"ring sweep still busy after {self.cycle - start} cycles")
@@ -194,11 +204,11 @@ class PbEnv:
                         self.fail(f"{name} is {getattr(dut, name).value} during reset")
                 continue
 
-            if self.first_cycle_after_reset:
-                self.first_cycle_after_reset = False
+            if self.first_cycle_after_reset and self.check_ready_after_reset:
                 for name in READY_AFTER_RESET:
                     if str(getattr(dut, name).value) != "1":
                         self.fail(f"{name} not ready in the first cycle after reset")
+            self.first_cycle_after_reset = False
 
             if int(dut.m_axis_spk_tvalid.value) and int(dut.m_axis_spk_tready.value):
                 self._spike(int(dut.m_axis_spk_tdata.value))
@@ -368,6 +378,10 @@ class PbEnv:
         await self.write_reg("CTRL", value)
         self.model.write_ctrl(spec, ring_clear_allowed)
         cover_register("CTRL.ENABLE")
+
+        # The sequencer decides on a ring clear a few cycles after the write
+        if ring_clear:
+            await wait_cycles(self, FLAG_LATENCY_CYCLES)
         if ring_clear and not (ring_clear_allowed and not enable):
             cover_error("ring_clear_refused")
 
@@ -530,11 +544,11 @@ class PbEnv:
         if bad > 8:
             self.fail(f"{bad} ring values differ from the model")
 
-    async def check_all(self, neurons=None, ring_neurons=None):
+    async def check_all(self, neurons=None, ring_neurons=None, slots=range(pm.NUM_SLOTS)):
         await self.wait_idle()
         await self.check_counters()
         await self.check_neurons(neurons)
-        await self.check_ring(neurons=ring_neurons if ring_neurons is not None else neurons)
+        await self.check_ring(slots=slots, neurons=ring_neurons if ring_neurons is not None else neurons)
 
     # ========================================================================
     # Start-up

@@ -9,6 +9,7 @@ from dataclasses import dataclass
 class Rate:
     contributions: int
     cycles: int
+    ingress_busy: bool = True
 
     @property
     def value(self):
@@ -41,7 +42,8 @@ async def phase_rate(env, limit=5000):
     """Rate over the part of a running phase bracketed by PHASE samples.
 
     Call it once STATUS.PHASE has been seen set. Every counter sample used is
-    followed by a STATUS read that still shows the phase."""
+    followed by a STATUS read that still shows the phase. ingress_busy tells
+    whether events were still being offered when the phase ended."""
     phase = env.regs.field("STATUS", "PHASE")
     samples = []
     start = env.cycle
@@ -49,6 +51,7 @@ async def phase_rate(env, limit=5000):
         count = await env.read_reg("CNT_RETIRED")
         cycle = env.cycle
         if not (await env.read_reg("STATUS")) & phase:
+            ingress_busy = not env.events.idle()
             break
         samples.append((cycle, count))
     else:
@@ -56,7 +59,7 @@ async def phase_rate(env, limit=5000):
     if len(samples) < 2:
         raise AssertionError("phase ended before two counter samples")
     (first_cycle, first_count), (last_cycle, last_count) = samples[0], samples[-1]
-    return Rate((last_count - first_count) & 0xFFFFFFFF, last_cycle - first_cycle)
+    return Rate((last_count - first_count) & 0xFFFFFFFF, last_cycle - first_cycle, ingress_busy)
 
 
 def figure(env, name, value):

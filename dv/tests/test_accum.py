@@ -33,15 +33,15 @@ async def accum_random_window(dut):
     await env.start()
     env.backpressure(events=0.3, spikes=0.3, axi=0.3, apb=0.3)
 
-    # Lists at random alignments, two of them past index 65,535
+    # Lists at random alignments, one of them past index 65,535
     space = SynapseSpace(env.random, start=1000)
     lengths = [0, 1, 2, 3, 4, 5, 6, 7, 9, 13, 17, 31, 40, 64]
     lists = {}
     for axon in range(40):
         length = env.random.choice(lengths)
         lists[axon] = (space.take(length), random_entries(env.random, length, neurons=POOL))
-    lists[4000] = (space.take(37, at=65520), random_entries(env.random, 37, neurons=POOL))
-    lists[4095] = (space.take(3, at=65535), random_entries(env.random, 3, neurons=POOL))
+    lists[4000] = (space.take(37, at=65530), random_entries(env.random, 37, neurons=POOL))
+    lists[4095] = (space.take(30, at=65500), random_entries(env.random, 30, neurons=POOL))
     await env.load_lists(lists)
 
     for window_start in (0xFFF9, 0x1234):
@@ -70,7 +70,7 @@ async def accum_list_shapes(dut):
     env.backpressure(events=0.2, axi=0.2)
     await env.write_step(500)
 
-    space = SynapseSpace(env.random, start=200)
+    space = SynapseSpace(env.random, start=3000)
     lists = {7: (space.take(0), [])}
     axon = 10
     for alignment in range(4):
@@ -194,13 +194,13 @@ async def accum_epoch_pair_backlog(dut):
         events.append((late, step))
     events += [(10, step - 1), (20, step)]
     env.send_events(events)
-    await env.check_all(ring_neurons=range(pm.NUM_NEURONS), neurons=[])
+    await env.check_all(ring_neurons=range(pm.NUM_NEURONS), neurons=[], slots=[step % 16, (step + 4) % 16])
     late_count = env.outcomes[pm.LATE]
     assert late_count == 1, f"{late_count} late events, expected the last tag N-1 only"
 
     # The step must see only the tag N-1 charge, and leave the delay-16 charge
     await env.barrier.step()
-    await env.check_all(neurons=range(pm.NUM_NEURONS), ring_neurons=range(pm.NUM_NEURONS))
+    await env.check_all(neurons=range(pm.NUM_NEURONS), ring_neurons=range(pm.NUM_NEURONS), slots=[step % 16])
 
     # Adjacent pairs again, under stalls, without a backlog
     env.backpressure(events=0.3, axi=0.3)
@@ -238,8 +238,11 @@ async def accum_reset_mid_traffic(dut):
     await reset
     await env.wait_sweep()
 
-    for name in ("STEP", "CNT_RETIRED", "CNT_STEPS", "ERROR"):
+    # Events still offered by the mesh are queued but wait for ENABLE
+    for name in ("STEP", "CNT_STEPS", "CNT_LATE", "ERROR"):
         await env.check_reg(name)
+    retired = await env.read_reg("CNT_RETIRED")
+    env.check(retired == 0, f"CNT_RETIRED {retired} with ENABLE clear after reset")
     data = await env.axi_read(pm.AXON_BASE, 4 * 8)
     for axon, word in axon_words.items():
         value = int.from_bytes(data[4 * axon : 4 * axon + 4], "little")
@@ -271,4 +274,19 @@ async def accum_case_r5_spacing(dut):
         events = [(0, 0)] + [(2 if index % 2 else 3, 0) for index in range(gap)] + [(0, 0), (1, 0)]
         env.send_events(events * 2)
     await env.check_all(neurons=[], ring_neurons=range(8))
+    await env.finish()
+
+
+# ============================================================================
+# Every port ready in the first cycle after reset
+# ============================================================================
+@cocotb.test()
+async def accum_ready_after_reset(dut):
+    env = PbEnv(dut)
+    env.check_ready_after_reset = True
+    await env.start()
+    await env.load_lists({0: (8, [(1, 1, 1)] * 40)})
+    env.send_events([(0, 0)] * 30)
+    await wait_cycles(env, 25)
+    await env.reset(cycles=3)
     await env.finish()

@@ -115,8 +115,7 @@ async def phase_under_traffic(env, lists, events, label):
     await env.wait_status("PHASE")
     rate = await phase_rate(env)
     await handshake
-    still_offered = not env.events.idle()
-    env.check(still_offered, f"{label}: ingress ran dry before the phase ended, figure not valid")
+    env.check(rate.ingress_busy, f"{label}: ingress ran dry before the phase ended, figure not valid")
     cycles = await env.read_reg("PHASE_CYCLES")
     return rate, cycles
 
@@ -136,7 +135,7 @@ async def perf_phase_cycles_quiet(dut):
 async def perf_phase_random_targets(dut):
     env = await start(dut, neurons=True)
     lists = fan_out_lists(env, 16, lambda length: random_entries(env.random, length))
-    events = [env.random.randrange(16) for _ in range(48)]
+    events = [env.random.randrange(16) for _ in range(64)]
     rate, cycles = await phase_under_traffic(env, lists, events, "random targets")
     figure(env, "phase_accum_random_per_cycle", rate.value)
     figure(env, "phase_cycles_under_traffic", cycles)
@@ -159,7 +158,7 @@ async def perf_phase_delay16(dut):
 
     lists = fan_out_lists(env, 16, delay16_list)
     lists[16] = (SynapseSpace(rng, start=30000).take(256), hot_entries(rng, 256, 2047, delays=(16,)))
-    events = [rng.choice(range(17)) for _ in range(48)]
+    events = [rng.choice(range(17)) for _ in range(64)]
     rate, cycles = await phase_under_traffic(env, lists, events, "delay 16")
     figure(env, "phase_accum_delay16_per_cycle", rate.value)
     env.check(rate.value >= TARGET_PHASE_ACCUM, f"delay-16 accumulation over the phase {rate.value:.3f} per cycle")
@@ -173,12 +172,27 @@ async def perf_phase_hot_neuron(dut):
     env = await start(dut, neurons=True)
     rng = env.random
     space = SynapseSpace(rng, start=700)
-    lists = {
-        0: (space.take(256), hot_entries(rng, 256, 1029, delays=(16,), weights=(-2, 2))),
-        1: (space.take(256), hot_entries(rng, 256, 1029, delays=(1,), weights=(-2, 2))),
+
+    # 64-entry lists keep the ingress queue full well past the phase
+    one_slot = {
+        0: (space.take(64), hot_entries(rng, 64, 1029, delays=(16,), weights=(-2, 2))),
+        1: (space.take(64), hot_entries(rng, 64, 1029, delays=(1,), weights=(-2, 2))),
     }
-    rate, cycles = await phase_under_traffic(env, lists, [0, 1] * 12, "hot neuron")
-    figure(env, "phase_hot_neuron_per_cycle", rate.value)
-    env.check(rate.value >= TARGET_HOT, f"hot neuron over the phase {rate.value:.3f} per cycle")
+    any_slot = {2: (space.take(64), hot_entries(rng, 64, 1029, delays=range(1, 17), weights=(-2, 2)))}
+    alternating = {3: (space.take(64), [(1029, 16 if i % 2 else 1, rng.randint(-2, 2)) for i in range(64)])}
+
+    # Enough events beyond the 32 queued to last until the phase has ended
+    for lists, name, count in ((one_slot, "one_slot", 96), (any_slot, "any_slot", 56), (alternating, "alternating", 56)):
+        if name != "one_slot":
+            await env.wait_idle()
+            await env.enable(False)
+        events = [list(lists)[index % len(lists)] for index in range(count)]
+        rate, _ = await phase_under_traffic(env, lists, events, f"hot neuron, {name}")
+        figure(env, f"phase_hot_neuron_{name}_per_cycle", rate.value)
+
+        # Alternating slots cannot combine, so each Clear conflict costs a
+        # cycle below the bound of one. Its figure is reported, not judged.
+        if name != "alternating":
+            env.check(rate.value >= TARGET_HOT, f"hot neuron, {name}, over the phase {rate.value:.3f} per cycle")
     await env.check_all(neurons=ALL, ring_neurons=range(1024, 1036))
     await env.finish()

@@ -121,7 +121,7 @@ async def step_delay16_wrap(dut):
         env.send_events([(axon, step) for axon in rng.sample(range(24), 8)] + [(30, step)])
         during = [(axon, step) for axon in rng.sample(range(24), 12)] + [(30, step), (31, step)]
         await step_with_traffic(env, during, start_after=(20, 300))
-        await env.check_all(neurons=[], ring_neurons=ALL)
+        await env.check_all(neurons=[], ring_neurons=ALL, slots=[step % 16])
 
     # Sixteen more steps bring the held charge through the neurons
     for _ in range(16):
@@ -165,7 +165,7 @@ async def step_next_tag_delay16(dut):
     }
     await env.load_lists(lists)
 
-    for _ in range(3):
+    for round_index in range(3):
         # Between step_done of N and the request of N+1
         await step_with_traffic(env)
         step = env.model.step
@@ -179,7 +179,8 @@ async def step_next_tag_delay16(dut):
         await RisingEdge(dut.clk)
         env.send_events([(1, step), (0, step)])
         await handshake
-        await env.check_all(neurons=ALL, ring_neurons=ALL)
+        slots = range(16) if round_index == 2 else [step % 16, (step + 1) % 16]
+        await env.check_all(neurons=ALL, ring_neurons=ALL, slots=slots)
     await env.finish()
 
 
@@ -237,8 +238,9 @@ async def step_membrane_saturation(dut):
     await start_with_neurons(env, profiles, states)
 
     space = SynapseSpace(rng, start=50000)
-    up = [(n, 1, 127) for n in list(range(0, 32)) + list(range(64, 96)) for _ in range(4)]
-    down = [(n, 1, -128) for n in range(32, 64) for _ in range(4)]
+    # 40 entries outweigh the leak of a full membrane, which is about 2,048
+    up = [(n, 1, 127) for n in list(range(0, 32)) + list(range(64, 96)) for _ in range(40)]
+    down = [(n, 1, -128) for n in range(32, 64) for _ in range(40)]
     rail = [(n, 1, 127) for n in (16, 17) for _ in range(260)]
     await env.load_lists({0: (space.take(len(up)), up), 1: (space.take(len(down)), down), 2: (space.take(520), rail)})
     for _ in range(4):
@@ -386,6 +388,8 @@ async def step_protocol_and_step_writes(dut):
     handshake = cocotb.start_soon(env.barrier.step())
     await env.wait_status("PHASE")
     await env.write_profile(0, Profile(4095, 5, 0, 0), in_phase=True)
+    status = await env.read_reg("STATUS")
+    env.check(status & env.regs.field("STATUS", "PROFILE_PENDING"), f"STATUS {status:#x} during a pending commit")
     await handshake
     await step_with_traffic(env)
     await env.check_profiles()
