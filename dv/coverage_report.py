@@ -6,6 +6,7 @@
 import argparse
 import os
 import re
+import shutil
 import subprocess
 import sys
 import time
@@ -30,6 +31,15 @@ MINIMUM_PERCENT = 90.0
 def run_suites(build, jobs):
     """Runs every suite on Verilator with coverage. Returns the runner's output lines."""
     env = dict(os.environ, LINE_COVERAGE="1")
+
+    # The top-level suites compile the same C++ model, so a compiler cache
+    # cuts each build after the first from minutes to seconds.
+    if shutil.which("ccache"):
+        env.update(OBJCACHE="ccache", CCACHE_DIR=str(build / "ccache"), CCACHE_BASEDIR=str(ROOT),
+                   CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime,include_file_ctime")
+    else:
+        print("note   no ccache on PATH, so every suite compiles its model in full")
+
     command = [sys.executable, str(ROOT / "dv" / "run.py"), "--sim", "verilator", "-j", str(jobs)]
     with open(build / "runs.log", "w") as log:
         subprocess.run(command, cwd=ROOT, env=env, stdin=subprocess.DEVNULL, stdout=log, stderr=subprocess.STDOUT)
