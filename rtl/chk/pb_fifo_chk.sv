@@ -26,6 +26,10 @@ module pb_fifo_chk #(
 
   default disable iff (!rst_n);
 
+  // Rules that expect the FIFO to act on a push or pop also take the sampled
+  // rst_n. Where the system releases reset on a clock edge, disable iff sees
+  // rst_n high at that edge while the FIFO still holds in reset.
+
   // ==========================================================================
   // Handshake
   // ==========================================================================
@@ -48,10 +52,10 @@ module pb_fifo_chk #(
   assert property (empty == (count == '0));
 
   a_count_up :
-  assert property (push && !pop |=> count == $past(count) + COUNT_W'(1));
+  assert property (rst_n && push && !pop |=> count == $past(count) + COUNT_W'(1));
 
   a_count_down :
-  assert property (pop && !push |=> count == $past(count) - COUNT_W'(1));
+  assert property (rst_n && pop && !push |=> count == $past(count) - COUNT_W'(1));
 
   a_count_hold :
   assert property (push == pop |=> $stable(count));
@@ -62,7 +66,8 @@ module pb_fifo_chk #(
   a_head_stable :
   assert property (!empty && !pop |=> $stable(pop_data));
 
+  // Case equality, because a user may push fields it leaves undefined
   a_push_to_empty :
-  assert property (push && empty |=> pop_data == $past(push_data));
+  assert property (rst_n && push && empty |=> pop_data === $past(push_data));
 
 endmodule

@@ -54,7 +54,9 @@ module pb_skid_chk #(
   a_out_held :
   assert property (out_valid && !out_ready |=> out_valid && $stable(out_data));
 
+  // Sampled rst_n, for a reset released on a clock edge, and case equality,
+  // because a user may pass fields it leaves undefined
   a_pass_through :
-  assert property (in_fire && held_q == 2'd0 |=> out_data == $past(in_data));
+  assert property (rst_n && in_fire && held_q == 2'd0 |=> out_data === $past(in_data));
 
 endmodule
