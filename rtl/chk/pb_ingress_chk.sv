@@ -80,11 +80,14 @@ module pb_ingress_chk
   a_no_ready_in_reset :
   assert property (disable iff (1'b0) !rst_n |-> !s_axis_evt_tready);
 
+  // tready is gated by rst_n itself, so these two also take the sampled
+  // rst_n. At a release on a clock edge, disable iff sees rst_n high while
+  // tready is still sampled low.
   a_ready_unless_full :
-  assert property (!s_axis_evt_tready |-> queue_full);
+  assert property (rst_n && !s_axis_evt_tready |-> queue_full);
 
   a_evt_held :
-  assert property (evt_wait |=> s_axis_evt_tvalid && $stable(s_axis_evt_tdata));
+  assert property (rst_n && evt_wait |=> s_axis_evt_tvalid && $stable(s_axis_evt_tdata));
 
   // ==========================================================================
   // Classification
