@@ -43,14 +43,17 @@ module pb_regs_chk
   // ==========================================================================
   // APB protocol
   // ==========================================================================
+  // The master is not reset with the block and may finish an access that
+  // began in reset. Its rules start only where rst_n is sampled high, and an
+  // access phase in the first cycle after reset belongs to a setup in reset.
   a_setup_then_access :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s_apb_psel && !s_apb_penable |=> s_apb_psel && s_apb_penable);
+    rst_n && s_apb_psel && !s_apb_penable |=> s_apb_psel && s_apb_penable);
 
   a_access_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    s_apb_psel && s_apb_penable && !s_apb_pready |=> s_apb_psel && s_apb_penable
-      && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && $past(
+      rst_n
+  ) && s_apb_psel && s_apb_penable && !s_apb_pready |=> s_apb_psel && s_apb_penable && $stable(
       s_apb_paddr
   ) && $stable(
       s_apb_pwrite
@@ -63,9 +66,11 @@ module pb_regs_chk
   a_not_ready_in_reset :
   assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !s_apb_pready);
 
+  // PREADY is a flop cleared by reset, so the first cycle after reset may wait
   a_wait_only_for_profile :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    s_apb_psel && s_apb_penable && !s_apb_pready |-> hi_write_q && regs_seq_profile_pending);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && $past(
+      rst_n
+  ) && s_apb_psel && s_apb_penable && !s_apb_pready |-> hi_write_q && regs_seq_profile_pending);
 
   // ==========================================================================
   // Pulses to the sequencer
