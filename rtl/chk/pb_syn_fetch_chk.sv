@@ -190,10 +190,12 @@ module pb_syn_fetch_chk
   // ==========================================================================
   // Reset
   // ==========================================================================
+  // From the second sampled cycle of reset, because a reset held from time
+  // zero gives the flops no falling edge and clears them only at a clock
   a_reset_quiet :
   assert property (
     disable iff (1'b0)
-    !rst_n |-> !fetch_ingress_desc_ready && fetch_router_valid == '0 && !syn_tport_rvalid
+    !rst_n ##1 !rst_n |-> !fetch_ingress_desc_ready && fetch_router_valid == '0 && !syn_tport_rvalid
         && !fetch_regs_list_error);
 
   // ==========================================================================
