@@ -360,10 +360,12 @@ class PbModel:
         membrane, refractory, spike = neuron_update_vector(
             self.membrane, self.refractory, charge, decay, threshold, mode, period
         )
-        leaked = (self.membrane * decay + 2048) >> 12
-        raw = leaked + charge
+
+        # Corner cases of this step, for the cover points
+        raw = ((self.membrane * decay + 2048) >> 12) + charge
+        above = np.clip(raw, MEMBRANE_MIN, MEMBRANE_MAX) >= threshold
         self.last_step = {
-            "refractory_crossings": int(np.count_nonzero((self.refractory > 0) & (np.clip(raw, MEMBRANE_MIN, MEMBRANE_MAX) >= threshold))),
+            "refractory_crossings": int(np.count_nonzero((self.refractory > 0) & above)),
             "membrane_saturates_high": int(np.count_nonzero(raw > MEMBRANE_MAX)),
             "membrane_saturates_low": int(np.count_nonzero(raw < MEMBRANE_MIN)),
         }

@@ -433,3 +433,21 @@ def test_burst_addresses():
     assert pm.burst_addresses(0x8, 2, 3, pm.BURST_FIXED) == [0x8, 0x8]
     assert pm.burst_addresses(0x8, 2, 4, pm.BURST_INCR) is None
     assert pm.burst_addresses(0x8, 2, 2, 3) is None
+
+
+def test_step_corner_counts():
+    model = PbModel()
+    model.set_profile(0, QUIET)
+    model.set_profile(1, Profile(4095, 100, 0, 3))
+    model.set_profile(2, Profile(4095, pm.MEMBRANE_MAX, 0, 0))
+    model.set_neuron(1, 5000, 2, 1)
+    model.set_neuron(2, pm.MEMBRANE_MAX, 0, 2)
+    model.set_neuron(3, pm.MEMBRANE_MIN, 0, 2)
+    model.ring[0, 2] = 32767
+    model.ring[0, 3] = -32768
+    model.run_step()
+    assert model.last_step == {
+        "refractory_crossings": 1,
+        "membrane_saturates_high": 1,
+        "membrane_saturates_low": 1,
+    }

@@ -43,6 +43,8 @@ class Barrier:
         raise BarrierError(f"step_done did not go to {level} within {limit} cycles")
 
     async def _raise(self):
+        # Barrier contract: every event tagged N-1 is offered before step_req
+        await self.env.wait_events_sent()
         if int(self.dut.step_done.value):
             raise BarrierError("step_done still high before step_req rises")
         self.dut.step_req.value = 1

@@ -128,4 +128,6 @@ def export(log):
     for name in ("top.corner", "top.error", "top.register", "top.traffic"):
         point = coverage_db[name]
         missing = [str(bin_name) for bin_name, hits in point.detailed_coverage.items() if hits == 0]
-        log.info("cover %-14s %3d of %3d bins, missing: %s", name, point.coverage, point.size, ", ".join(missing) or "none")
+        log.info(
+            "cover %-14s %3d of %3d bins, missing: %s", name, point.coverage, point.size, ", ".join(missing) or "none"
+        )

@@ -12,7 +12,7 @@ from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiBus, AxiMaster, AxiResp, AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
 
 import dv.model.pb_model as pm
-from dv.model.pb_model import PbModel, Profile
+from dv.model.pb_model import PbModel
 from dv.tb.barrier import Barrier
 from dv.tb.coverage import (
     cover_corner,
@@ -127,6 +127,9 @@ class PbEnv:
 
     async def finish(self):
         export(self.log)
+        if self.failures:
+            for cycle, axon, tag, outcome in self.accepted[-24:]:
+                self.log.info("accepted at cycle %d: axon %d tag %#06x, model %s", cycle, axon, tag, outcome)
         assert not self.failures, f"{len(self.failures)} mismatches, first: {self.failures[0]}"
 
     # ========================================================================
@@ -560,9 +563,6 @@ class PbEnv:
             await self.load_profiles(profiles)
         if enable:
             await self.enable()
-
-
-QUIET_PROFILE = Profile(0, pm.MEMBRANE_MAX, 0, 0)
 
 
 async def wait_cycles(env, count):

@@ -13,7 +13,9 @@ from dv.tb.measure import phase_rate
 from dv.tb.stimulus import SynapseSpace, hot_entries, out_of_window_tag, random_entries, tag_offset
 
 ALL = range(pm.NUM_NEURONS)
-QUIET = Profile(0, pm.MEMBRANE_MAX, 0, 0)
+
+# D = 0 makes the membrane equal to the slot charge, and T = MAX never fires
+# below the upper rail, so the membranes show the charge of each step
 TRANSPARENT = Profile(0, pm.MEMBRANE_MAX, 0, 0)
 
 
@@ -191,7 +193,7 @@ async def step_next_tag_delay16(dut):
 async def step_refractory(dut):
     env = PbEnv(dut)
     rng = env.random
-    profiles = {p: QUIET for p in range(16)}
+    profiles = {p: TRANSPARENT for p in range(16)}
     for index, period in enumerate((0, 1, 2, 3, 5, 9)):
         profiles[index + 1] = Profile(4095, 1000, index % 2, period)
     states = {n: (0, 0, 0) for n in ALL}
@@ -217,7 +219,7 @@ async def step_refractory(dut):
 async def step_membrane_saturation(dut):
     env = PbEnv(dut)
     rng = env.random
-    profiles = {p: QUIET for p in range(16)}
+    profiles = {p: TRANSPARENT for p in range(16)}
     profiles[1] = Profile(4095, pm.MEMBRANE_MAX, 0, 0)
     profiles[2] = Profile(4095, pm.MEMBRANE_MAX, 0, 255)
     profiles[3] = Profile(4095, pm.MEMBRANE_MIN, 1, 0)
@@ -257,7 +259,7 @@ async def step_membrane_saturation(dut):
 async def step_quiet_and_busy_egress(dut):
     env = PbEnv(dut)
     rng = env.random
-    profiles = {p: QUIET for p in range(16)}
+    profiles = {p: TRANSPARENT for p in range(16)}
     profiles[1] = Profile(0, pm.MEMBRANE_MIN, 0, 0)
     profiles[2] = Profile(4095, 50, 0, 1)
     states = {n: (0, 0, 0) for n in ALL}
@@ -423,7 +425,7 @@ async def step_case_s1_ahead_then_late(dut):
 @cocotb.test()
 async def step_case_s2_epoch_pair(dut):
     env = PbEnv(dut)
-    profiles = {p: QUIET for p in range(16)}
+    profiles = {p: TRANSPARENT for p in range(16)}
     profiles[1] = Profile(0, 80, 0, 0)
     states = {n: (0, 0, 0) for n in ALL}
     states[21] = (0, 0, 1)
@@ -441,7 +443,7 @@ async def step_case_s2_epoch_pair(dut):
 @cocotb.test()
 async def step_case_s3_delay16_tag_n_minus_1(dut):
     env = PbEnv(dut)
-    profiles = {p: QUIET for p in range(16)}
+    profiles = {p: TRANSPARENT for p in range(16)}
     profiles[2] = Profile(0, 60, 0, 0)
     states = {n: (0, 0, 0) for n in ALL}
     states[6] = (0, 0, 2)
@@ -463,7 +465,7 @@ async def step_case_s3_delay16_tag_n_minus_1(dut):
 async def step_case_s4_drain_waits(dut):
     env = PbEnv(dut)
     rng = env.random
-    profiles = {p: QUIET for p in range(16)}
+    profiles = {p: TRANSPARENT for p in range(16)}
     profiles[3] = Profile(0, 1, 0, 0)
     states = {n: (0, 0, 0) for n in ALL}
     for neuron in (1, 2045):
