@@ -267,51 +267,82 @@ never hit.
 Results
 =======
 
-The last run of the four suites on the simulator of record, with the bound
-checkers compiled in, gave the results below. Expected failures are listed
-as such in their suite files, with the reason.
+The last runs of the four suites, with the bound checkers compiled in, gave
+the results below. Verilator starts ``top_reset_x`` from zeros, since it has
+no unknown values. Expected failures are listed as such in their suite
+files, with the reason.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 14 14 20 30
+   :widths: 22 18 12 12 18 18
 
    * - Suite
+     - Simulator
      - Tests
      - Passed
      - Expected failures
      - Run time
    * - ``top_regs``
+     - simulator of record
      - 12
      - 12
      - 0
-     - about 2 minutes
+     - 2 minutes
+   * - ``top_regs``
+     - Verilator
+     - 12
+     - 12
+     - 0
+     - 3 minutes
    * - ``top_errors``
+     - simulator of record
      - 13
      - 13
      - 0
-     - about 2 minutes
+     - 2 minutes
+   * - ``top_errors``
+     - Verilator
+     - 13
+     - 13
+     - 0
+     - 3 minutes
    * - ``top_reset``
+     - simulator of record
      - 12
      - 1
      - 11
-     - about 2 minutes
+     - 2 minutes
+   * - ``top_reset``
+     - Verilator
+     - 12
+     - 1
+     - 11
+     - 4 minutes
    * - ``top_reset_x``
+     - simulator of record
      - 12
      - 0
      - 12
      - under 1 minute
+   * - ``top_reset_x``
+     - Verilator
+     - 12
+     - 1
+     - 11
+     - 4 minutes
 
 Two faults of the design account for every expected failure.
 
 * AWREADY, WREADY and ARREADY are low in the first cycle after reset, so the
-  AXI4 write and read offered there are not taken. The specification has
-  every port ready in that cycle (Reset). Every test of ``top_reset`` offers
-  them, so every test fails on this alone.
+  AXI4 write and read offered there are not taken. The interface
+  specification, in its section on reset, has every port ready in that
+  cycle. Every test of ``top_reset`` offers them, so every test fails on
+  this alone.
 * From an unknown start, the first 256-beat write burst of neuron states
   fails the assertion ``a_push_to_empty`` of the write FIFO of the table
   port, about 13 cycles into the burst, and the simulator stops. A random
-  start does not show it, and neither does a single-beat write as the first
-  access.
+  or zero start does not show it, and neither does a single-beat write as
+  the first access.
 
 The measured sweep showed SWEEP_BUSY from the 4th to the 130th cycle after
 the reset release or the ring clear write, and PHASE_CYCLES read 522 with
@@ -323,7 +354,7 @@ The following were not run. No counter was taken beyond its 32-bit range
 and PHASE_CYCLES was not taken to its saturation at 65,535, because neither
 is reachable in a suite of a few minutes. No AXI4 burst mixed OKAY and error
 beats, because every region boundary is 4 KB aligned and a legal burst never
-crosses one. The suites do not run in Verilator.
+crosses one.
 
 Running
 =======
