@@ -186,6 +186,7 @@ class RingBankBench:
         self.handed_log = []
         self.head_was_empty = False
         self.held_by_clear = None
+        self.accumulate_blocked = False
         self.clear_now = False
 
     # ========================================================================
@@ -432,6 +433,7 @@ class RingBankBench:
         if pop and self.held_by_clear is head:
             cover_wrap("held_by_clear")
         self.held_by_clear = head if pop == 0 and self.clear_now and wrapping else None
+        self.accumulate_blocked = self.clear_now and wrapping
 
         if pop == 0:
             self.recent_ops.appendleft(None)
@@ -569,6 +571,12 @@ class RingBankBench:
             return
         if self.sweeping:
             self.fail("ring read granted during the sweep")
+
+        # Reads rank below accumulates, so a read takes an issue cycle from
+        # a waiting accumulate only when its guarantee runs out.
+        held = cycle - request.first_cycle + 1
+        if self.head_count and not self.accumulate_blocked and held < GRANT_LIMIT - 1:
+            self.fail(f"ring read granted over a waiting accumulate in cycle {held} of its request")
         wait = cycle - request.first_cycle
         if not request.busy_seen:
             cover_grant_wait("immediate" if wait == 0 else "deferred")
