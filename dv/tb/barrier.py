@@ -44,7 +44,8 @@ class Barrier:
 
     async def _raise(self):
         # Barrier contract: every event tagged N-1 is offered before step_req
-        await self.env.wait_events_sent()
+        while self.env.previous_tag_queued():
+            await RisingEdge(self.dut.clk)
         if int(self.dut.step_done.value):
             raise BarrierError("step_done still high before step_req rises")
         self.dut.step_req.value = 1

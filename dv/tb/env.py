@@ -4,6 +4,7 @@
 
 import logging
 import random
+from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
@@ -85,6 +86,7 @@ class PbEnv:
         self.drain_done = False
         self.stepping = False
         self.accepted = []
+        self.queued_tags = deque()
         self.outcomes = {pm.ACCEPTED: 0, pm.LATE: 0, pm.OUT_OF_WINDOW: 0}
         self.spikes_this_step = []
         self.step_log = []
@@ -232,6 +234,10 @@ class PbEnv:
     def _event(self, beat):
         axon = beat & 0xFFF
         tag = beat >> 16
+
+        # A beat that was on the port when reset came is lost, so skip it
+        while self.queued_tags and self.queued_tags.popleft() != tag:
+            pass
         result = self.model.event(axon, tag, drain_done=self.drain_done)
         self.outcomes[result.outcome] += 1
         self.accepted.append((self.cycle, axon, tag, result.outcome))
@@ -315,6 +321,11 @@ class PbEnv:
         for axon, tag in events:
             beat = pm.event_beat(axon, tag)
             self.events.send_nowait(AxiStreamFrame(beat.to_bytes(4, "little")))
+            self.queued_tags.append(tag & pm.STEP_MASK)
+
+    def previous_tag_queued(self):
+        """Whether an event tagged N-1 still waits in the event source."""
+        return (self.model.step - 1) & pm.STEP_MASK in self.queued_tags
 
     async def wait_events_sent(self):
         await self.events.wait()
