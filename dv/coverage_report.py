@@ -122,8 +122,8 @@ def read_exclusions(path, files, problems):
     return entries
 
 
-def excluded(entries, name, line):
-    return any(entry["file"] == name and line in entry["lines"] for entry in entries)
+def matching(entries, name, line):
+    return {entry["row"] for entry in entries if entry["file"] == name and line in entry["lines"]}
 
 
 # ============================================================================
@@ -137,16 +137,16 @@ def measure(points, entries, files):
 
     for (name, line, column, kind, comment), point in points.items():
         for number in point["lines"]:
-            if excluded(entries, name, number):
-                used |= {entry["row"] for entry in entries if entry["file"] == name and number in entry["lines"]}
-                continue
-            lines[name][number] = max(lines[name].get(number, 0), point["count"])
+            rows = matching(entries, name, number)
+            used |= rows
+            if not rows:
+                lines[name][number] = max(lines[name].get(number, 0), point["count"])
         if kind != "branch":
             continue
-        if excluded(entries, name, line):
-            used |= {entry["row"] for entry in entries if entry["file"] == name and line in entry["lines"]}
-            continue
-        branches[name].append((line, column, comment, point["count"]))
+        rows = matching(entries, name, line)
+        used |= rows
+        if not rows:
+            branches[name].append((line, column, comment, point["count"]))
     return lines, branches, used
 
 
