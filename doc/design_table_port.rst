@@ -203,6 +203,11 @@ with a port enable flop that is cleared by reset and set in the first cycle
 after it. AWREADY, WREADY and ARREADY are low during reset, and BVALID and
 RVALID come from reset flops. A burst in progress when reset arrives is lost.
 
+A beat offered in the first cycle after reset and held, as AXI4 requires, is
+taken in the second cycle, once, because the skid buffers are then empty and
+the port enable is set. The write is performed and answered with one B beat,
+and a read burst gets its R beats as in any other cycle.
+
 Timing
 ------
 
@@ -212,6 +217,12 @@ feeding the issue queue pointers and the ring grant mask. Both stay within a
 few gate levels after the owner's own grant logic. The return data path from
 a macro output to the reorder buffer is a 4-to-1 sub-lane multiplexer and an
 OR, and the R register is fed by an 8-to-1 multiplexer of 64 bits.
+
+In full-design synthesis the latest path of the port leaves the block. It
+starts at the read pointer of the read issue queue, whose head drives the ring
+owner request. The bank weighs that request against its accumulate issue, and
+the router shifts its queue heads by the bank's pop count. At the slow corner
+this path had about 50 ps of slack.
 
 Checker
 -------
