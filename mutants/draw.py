@@ -51,9 +51,10 @@ OPERATORS = [
     (r"~(?=[A-Za-z_(])", ""),
 ]
 
-CONTROL = re.compile(
-    r"valid|ready|_en\b|enable|state|count|ptr|full|empty|req|gnt|grant|pop|push|done|busy|start|"
-    r"last|pending|stall|hold|phase|sweep|credit|issue|accept|drain|wait|err|fire|load|select|ack"
+# A line is data when the value it assigns is a datapath value, else control.
+DATA = re.compile(
+    r"^\s*(assign\s+)?[\w\[\].]*(data|charge|weight|membrane|sum|addr|word|entry|contrib|threshold|"
+    r"decay|product|value|slot|neuron|leak|level|delta|triple|rdata|wdata|base|length|index)\w*"
 )
 SKIP = re.compile(
     r"^\s*(//|input|output|inout|logic|wire|reg|localparam|parameter|typedef|module|endmodule|import|"
@@ -65,11 +66,17 @@ def candidates(unit):
     lines = {"control": [], "data": []}
     for pattern in UNITS[unit][0]:
         for path in sorted(ROOT.glob(pattern)):
+            in_reset = False
             for number, text in enumerate(path.read_text().splitlines(), start=1):
                 code = text.split("//")[0]
-                if SKIP.match(code) or "rst_n" in code or ": g_" in code or not fault(code):
+                if "rst_n" in code:
+                    in_reset = True
                     continue
-                kind = "control" if CONTROL.search(code) else "data"
+                if in_reset and "end" in code:
+                    in_reset = False
+                if in_reset or SKIP.match(code) or ": g_" in code or not fault(code):
+                    continue
+                kind = "data" if DATA.match(code) else "control"
                 lines[kind].append(f"{path.relative_to(ROOT)}:{number}")
     return lines
 
