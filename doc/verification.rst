@@ -91,12 +91,19 @@ that every outcome the model gives is the only one the specification allows.
   than the few cycles the event needs to be accepted.
 * STEP, CTRL and profile writes are made while no event is in flight, except
   where a test writes during a step on purpose.
+* After a RING_CLEAR write the testbench waits 8 cycles before it reads
+  ERROR or STATUS. The block shows ERROR.RING_CLEAR and STATUS.SWEEP_BUSY two
+  to three cycles after the write, and the specification gives no latency.
+* ``rst_n`` is asserted and released between clock edges, so that no sampled
+  value races the release.
 
 Barrier controller model
 ------------------------
 
-The model raises ``step_req``, waits for ``step_done``, drops ``step_req``
-and checks that ``step_done`` falls within three cycles. Its delays are drawn
+The model raises ``step_req`` once no event tagged N-1 waits in the event
+source, which is the barrier contract, waits for ``step_done``, drops
+``step_req`` and checks that ``step_done`` falls within three cycles. Events
+tagged N may still be queued when it rises. Its delays are drawn
 per step from the ranges a test sets. Two misuses can be asked for. An early
 drop lowers ``step_req`` before ``step_done`` has risen, and the model then
 expects the step to complete with ``step_done`` high for exactly one cycle.
@@ -381,6 +388,91 @@ test logs the bins still missing. The points are listed below.
      - list alignments 0 to 3, a list of 4,095 entries, quiet step, step with
        spikes, egress backpressure, ring read during a phase, pending profile
        commit, reset in mid-traffic
+
+Results
+=======
+
+The three suites were run on seed 1 in the simulator and in Verilator, with
+the checkers compiled in and a random start state. The outcome is listed
+below. Seeds 2 and 3 were also run in the simulator with the same outcome.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 12 14 14 32
+
+   * - Suite
+     - Tests
+     - Passed
+     - Expected failures
+     - Simulator time
+     - Verilator time
+   * - ``top_accum``
+     - 7
+     - 6
+     - 1
+     - 68 s
+     - 44 s
+   * - ``top_step``
+     - 15
+     - 15
+     - 0
+     - 153 s
+     - 102 s
+   * - ``top_perf``
+     - 7
+     - 7
+     - 0
+     - 66 s
+     - 32 s
+
+The expected failure is ``accum_ready_after_reset``. In the first cycle after
+reset ``s_axi_awready``, ``s_axi_wready`` and ``s_axi_arready`` are low, where
+the specification requires every port to be ready. ``s_axis_evt_tready`` is
+high in that cycle.
+
+The measured figures of seed 1 are listed below. The ranges over seeds 1 to
+3 are given where they differ.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 28 28
+
+   * - Figure
+     - Measured
+     - Target
+   * - ``accum_random_per_cycle``
+     - 3.755 (3.732 to 3.755)
+     - at least 3.2
+   * - ``accum_striped_per_cycle``
+     - 3.956 (3.955 to 3.965)
+     - at least 3.9
+   * - ``accum_hot_neuron_per_cycle``
+     - 4.000
+     - at least 1
+   * - ``accum_hot_neuron_any_slot_per_cycle``
+     - 1.067 (1.041 to 1.067)
+     - at least 1
+   * - ``phase_cycles_quiet``, ``phase_cycles_under_traffic``
+     - 522
+     - at most 560
+   * - ``phase_accum_random_per_cycle``
+     - 3.424 (3.424 to 3.818)
+     - at least 2
+   * - ``phase_accum_delay16_per_cycle``
+     - 2.436 (2.126 to 2.647)
+     - at least 2
+   * - ``phase_hot_neuron_one_slot_per_cycle``
+     - 3.442
+     - at least 1
+   * - ``phase_hot_neuron_any_slot_per_cycle``
+     - 1.064 (1.033 to 1.074)
+     - at least 1
+   * - ``phase_hot_neuron_alternating_per_cycle``
+     - 0.998
+     - reported only
+
+Every bin of the four cover points is hit by at least one of the three
+suites. No single suite hits them all.
 
 Running
 =======
