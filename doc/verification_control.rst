@@ -321,9 +321,9 @@ files, with the reason.
    * - ``top_reset_x``
      - simulator of record
      - 12
-     - 0
-     - 12
-     - under 1 minute
+     - 1
+     - 11
+     - 2 minutes
    * - ``top_reset_x``
      - Verilator
      - 12
@@ -331,18 +331,11 @@ files, with the reason.
      - 11
      - 4 minutes
 
-Two faults of the design account for every expected failure.
-
-* AWREADY, WREADY and ARREADY are low in the first cycle after reset, so the
-  AXI4 write and read offered there are not taken. The interface
-  specification, in its section on reset, has every port ready in that
-  cycle. Every test of ``top_reset`` offers them, so every test fails on
-  this alone.
-* From an unknown start, the first 256-beat write burst of neuron states
-  fails the assertion ``a_push_to_empty`` of the write FIFO of the table
-  port, about 13 cycles into the burst, and the simulator stops. A random
-  or zero start does not show it, and neither does a single-beat write as
-  the first access.
+One fault of the design accounts for every expected failure. AWREADY,
+WREADY and ARREADY are low in the first cycle after reset, so the AXI4 write
+and read offered there are not taken. The interface specification, in its
+section on reset, has every port ready in that cycle. Every reset test
+offers them, so every one fails on this alone.
 
 The measured sweep showed SWEEP_BUSY from the 4th to the 130th cycle after
 the reset release or the ring clear write, and PHASE_CYCLES read 522 with
