@@ -18,6 +18,7 @@ from dv.tb.control import (
     membrane_for,
 )
 from dv.tb.control_cover import cover_check, report
+from dv.tb.coverage import cover_traffic
 from dv.tb.env import wait_cycles
 from dv.tb.ports import now_cycle
 from dv.tb.stimulus import SynapseSpace, hot_entries, random_entries, striped_entries
@@ -709,6 +710,7 @@ async def commit_round(env, mode, lead=0):
     env.check(choice == expected, f"{mode} {lead}: phase ran with {choice} values, PROFILE_PENDING was {int(pending)}")
     if pending:
         cover_check("STATUS.PROFILE_PENDING")
+        cover_traffic("profile_commit_pending")
     status = await env.status()
     env.check(not status & env.mask("STATUS", "PROFILE_PENDING"), f"STATUS {status:#x} still pending after the step")
     await env.check_profiles()

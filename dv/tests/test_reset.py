@@ -11,6 +11,7 @@ import dv.model.pb_model as pm
 from dv.model.pb_model import Profile
 from dv.tb.control import ALL, ALWAYS, QUIET, TABLES, ControlEnv
 from dv.tb.control_cover import cover_reset, report
+from dv.tb.coverage import cover_traffic
 from dv.tb.env import wait_cycles
 from dv.tb.ports import ReadBeat, handshake, level, now_cycle
 from dv.tb.stimulus import SynapseSpace, random_entries
@@ -226,6 +227,7 @@ async def reset_with_offers(env, lists, apb="status", delay=0):
     are left to the caller."""
     first = FirstCycle(env, lists, apb)
     release = await first.reset(delay)
+    cover_traffic("reset_mid_traffic")
     await env.sweep_length(release, forbid=env.mask("STATUS", "STEPPING"))
     await first.check()
     if apb != "enable":
