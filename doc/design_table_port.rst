@@ -198,15 +198,12 @@ Reset
 -----
 
 Every flop of the control path is reset. The skid buffers of the address and
-write data channels are ready while empty, so their ready outputs are gated
-with a port enable flop that is cleared by reset and set in the first cycle
-after it. AWREADY, WREADY and ARREADY are low during reset, and BVALID and
-RVALID come from reset flops. A burst in progress when reset arrives is lost.
-
-A beat offered in the first cycle after reset and held, as AXI4 requires, is
-taken in the second cycle, once, because the skid buffers are then empty and
-the port enable is set. The write is performed and answered with one B beat,
-and a read burst gets its R beats as in any other cycle.
+write data channels are ready while empty, and their ready outputs are gated
+with ``rst_n`` itself. AWREADY, WREADY and ARREADY are therefore low during
+reset and high in the first cycle after it, and BVALID and RVALID come from
+reset flops. A burst in progress when reset arrives is lost. A beat offered in
+the first cycle after reset is taken at that edge, once, and answered as in
+any other cycle.
 
 Timing
 ------

@@ -98,12 +98,11 @@ module pb_table_port
   // ==========================================================================
   // Port enable
   // ==========================================================================
-  logic port_en_q;
+  // The readies are gated by rst_n itself, so that nothing is taken in reset
+  // and a transfer offered in the first cycle after reset is taken at once.
+  logic port_en;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) port_en_q <= 1'b0;
-    else port_en_q <= 1'b1;
-  end
+  assign port_en = rst_n;
 
   // ==========================================================================
   // Write path
@@ -140,7 +139,7 @@ module pb_table_port
   ) u_aw_dec (
       .clk            (clk),
       .rst_n          (rst_n),
-      .port_en        (port_en_q),
+      .port_en        (port_en),
       .axi_valid      (s_axi_awvalid),
       .axi_ready      (s_axi_awready),
       .axi_id         (s_axi_awid),
@@ -168,7 +167,7 @@ module pb_table_port
   ) u_wr (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .port_en             (port_en_q),
+      .port_en             (port_en),
       .seq_tport_phase_busy(seq_tport_phase_busy),
       .dec_beat_valid      (aw_beat_valid),
       .dec_beat_ready      (aw_beat_ready),
@@ -240,7 +239,7 @@ module pb_table_port
   ) u_ar_dec (
       .clk            (clk),
       .rst_n          (rst_n),
-      .port_en        (port_en_q),
+      .port_en        (port_en),
       .axi_valid      (s_axi_arvalid),
       .axi_ready      (s_axi_arready),
       .axi_id         (s_axi_arid),
