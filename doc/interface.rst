@@ -316,8 +316,9 @@ Handshake
 A request is acted on only while CTRL.ENABLE is set and no ring sweep is
 running. A step that has started completes even if ENABLE is cleared. If
 ``step_req`` falls before ``step_done`` has risen, or rises while
-``step_done`` is still high, ERROR.STEP_PROTOCOL is set. In the first case the
-step still completes and ``step_done`` then stays high for one cycle. In the
+``step_done`` is still high, ERROR.STEP_PROTOCOL is set. In the first case a step that has started still
+completes and ``step_done`` then stays high for one cycle, and a request that
+had not yet been acted on runs no step. In the
 second case the rising edge is ignored, and a ``step_req`` that is still high
 once ``step_done`` has fallen is taken as a new request.
 
@@ -772,7 +773,9 @@ contribution is in flight and no spike beat is waiting. STEPPING is set from
 the cycle a request is acted on until ``step_done`` falls. PHASE is set while
 a neuron phase runs.
 
-The counters are 32 bits wide and wrap. Each counts every event, including
+The effect of a register write on STATUS, ERROR and the counters is visible
+to a read whose setup phase starts eight or more cycles after the write
+completes. The counters are 32 bits wide and wrap. Each counts every event, including
 several in one cycle. Error flags are sticky until cleared by writing one.
 
 A STEP write while a step is in progress is ignored and sets
