@@ -781,7 +781,8 @@ several in one cycle. Error flags are sticky until cleared by writing one.
 A STEP write while a step is in progress is ignored and sets
 ERROR.STEP_WRITE. Otherwise N takes the written value at once. The ring is not
 changed, so slot ``s`` then holds charge for the step in the new window that
-is equal to ``s`` modulo 16.
+is equal to ``s`` modulo 16, and charge held aside for step N+16 stays held
+aside for the new N+16.
 
 Profile writes
 --------------
