@@ -95,7 +95,7 @@ Results
 The figures below were measured by ``make coverage`` at commit ``512c55e``,
 with 10 suites and 90 tests on Verilator, all of which passed. The run took
 8.9 minutes on two parallel jobs with the compiler cache filled, and the
-same run with an empty cache took 9.6 minutes.
+run before it, with an empty cache, took 9.6 minutes.
 
 .. list-table::
    :header-rows: 1
