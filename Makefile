@@ -73,6 +73,22 @@ synth: synth-netlist
 include murphi/model.mk
 
 # ============================================================================
+# Model self-tests
+# ============================================================================
+SELFTESTS := dv/model dv/unit/ring_bank/test_bank_model.py
+
+.PHONY: selftest
+selftest:
+	@mkdir -p build/checks; \
+	$(PYTHON) -m pytest -q -p no:cacheprovider $(SELFTESTS) > build/checks/selftest.log 2>&1; status=$$?; \
+	tail -n 3 build/checks/selftest.log; \
+	passed=$$(grep -oE '[0-9]+ passed' build/checks/selftest.log | tail -n 1 | grep -oE '[0-9]+'); \
+	failed=$$(grep -oE '[0-9]+ (failed|errors?)' build/checks/selftest.log | awk '{ sum += $$1 } END { print sum + 0 }'); \
+	passed=$${passed:-0}; failed=$${failed:-0}; \
+	if [ $$status -ne 0 ] && [ $$failed -eq 0 ]; then failed=1; fi; \
+	echo "selftest: $$passed passed, $$failed failed"; test $$failed -eq 0
+
+# ============================================================================
 # Mutants
 # ============================================================================
 # A unit's mutants run here from the landing in which its own tests pass.
@@ -106,7 +122,7 @@ check-tools:
 	exit $$missing
 
 # A target that stops before its closing count still counts as one failure.
-CI_TARGETS := lint test elab mutants
+CI_TARGETS := lint selftest test elab coverage mutants
 COUNT_LINE := ^([a-z]+: )?[0-9]+ passed, [0-9]+ failed$$
 
 .PHONY: ci
