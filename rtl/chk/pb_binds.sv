@@ -320,3 +320,23 @@ bind pb_ring_bank pb_ring_bank_chk #(
     .ram_waddr             (ram_waddr),
     .ram_wdata             (ram_wdata)
 );
+
+bind pb_core pb_core_progress_chk u_pb_core_progress_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_axi_awvalid(s_axi_awvalid),
+    .s_axi_awready(s_axi_awready),
+    .s_axi_wvalid (s_axi_wvalid),
+    .s_axi_wready (s_axi_wready),
+    .s_axi_wlast  (s_axi_wlast),
+    .s_axi_bvalid (s_axi_bvalid),
+    .s_axi_bready (s_axi_bready),
+    .s_axi_arvalid(s_axi_arvalid),
+    .s_axi_arready(s_axi_arready),
+    .s_axi_rvalid (s_axi_rvalid),
+    .s_axi_rready (s_axi_rready),
+    .s_axi_rlast  (s_axi_rlast),
+    .s_apb_psel   (s_apb_psel),
+    .s_apb_penable(s_apb_penable),
+    .s_apb_pready (s_apb_pready)
+);

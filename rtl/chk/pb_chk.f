@@ -10,4 +10,5 @@ rtl/chk/pb_step_seq_chk.sv
 rtl/chk/pb_regs_chk.sv
 rtl/chk/pb_table_port_chk.sv
 rtl/chk/pb_core_chk.sv
+rtl/chk/pb_core_progress_chk.sv
 rtl/chk/pb_binds.sv
