@@ -32,7 +32,8 @@ with the fix made to the plan and the test or run that covers it.
      - Each bank has a 17th macro, the wrap stage. Early delay-16 charge
        accumulates there without waiting, and each Clear moves the stage
        word into the slot.
-     - ``top_step``: ``test_delay16_during_phase``
+     - ``top_step``: ``step_delay16_wrap``; ``top_perf``:
+       ``perf_phase_delay16``
    * - 2
      - Tag N-1 with delay 1 and tag N with delay 16 on one neuron share slot
        N mod 16 and sit next to each other in a bank queue. Combining on slot
@@ -41,8 +42,9 @@ with the fix made to the plan and the test or run that covers it.
      - data corruption or hang
      - Combining requires the same slot, neuron and epoch, which implies the
        same due step.
-     - ``unit_ring_bank``: ``test_epoch_pair``, ``top_accum``:
-       ``test_epoch_pair``
+     - ``unit_ring_bank``: ``test_adjacent_epoch_pairs``; ``top_accum``:
+       ``accum_epoch_pair_backlog``; ``top_step``:
+       ``step_case_s2_epoch_pair``
    * - 3
      - After phase N a contribution tagged N+1 with delay 16 arrives. A
        release rule left over from phase N lets it into slot N+1 at once, and
@@ -50,7 +52,8 @@ with the fix made to the plan and the test or run that covers it.
      - data corruption
      - Classification uses N as it is now and the bank's clear pointer,
        which returns to zero when N increments.
-     - ``top_step``: ``test_delay16_next_step``
+     - ``top_step``: ``step_next_tag_delay16``; ``unit_ring_bank``:
+       ``test_clear_and_stage``
    * - 4
      - Ring clear is written in mid-phase or with contributions in the
        read-modify-write pipeline. The sweep starves the lanes of charge or
@@ -59,14 +62,15 @@ with the fix made to the plan and the test or run that covers it.
      - data corruption or hang
      - Ring clear acts only while disabled, not stepping and with the
        datapath empty, and is otherwise ignored with a sticky error flag.
-     - ``top_errors``: ``test_ring_clear_refused``
+     - ``top_errors``: ``test_ring_clear_refused``; ``top_step``:
+       ``step_case_ring_clear_alignment``
    * - 5
      - A step in which no neuron fires has no last spike, so a step_done
        defined as following the last spike never rises.
      - hang
      - step_done rises when the phase has finished, the spike map has been
        scanned and the output FIFO is empty.
-     - ``top_step``: ``test_quiet_steps``
+     - ``top_step``: ``step_quiet_and_busy_egress``
    * - 6
      - Clear takes the bank's single issue slot one cycle in four.
        Accumulation during a phase falls to 3 per cycle, and a hot neuron
@@ -74,7 +78,8 @@ with the fix made to the plan and the test or run that covers it.
      - target missed
      - Clear issues beside the accumulate lane, and an accumulate waits one
        cycle only when it is issued in the same cycle to the same macro.
-     - ``top_perf``: ``test_phase_rate``, ``test_hot_neuron_in_phase``
+     - ``top_perf``: ``perf_phase_random_targets``,
+       ``perf_phase_hot_neuron``
    * - 7
      - A ring read burst during a phase takes every bank issue slot because
        the debug read outranks accumulate, against the one-in-eight rule of
@@ -82,7 +87,8 @@ with the fix made to the plan and the test or run that covers it.
      - target missed while the table port is busy
      - Debug read ranks below accumulate, with one guaranteed issue cycle in
        eight.
-     - ``top_step``: ``test_ring_read_during_phase``
+     - ``top_step``: ``step_ring_read_in_phase``; ``unit_ring_bank``:
+       ``test_ring_reads``
    * - 8
      - A profile takes two APB writes and its threshold straddles bit 32.
        A phase that starts between the two writes runs with a threshold of

@@ -1,0 +1,99 @@
+# Phoebe-SNN neuron engine
+
+Phoebe-SNN is the spiking-neuron engine of one tile of an event-driven
+inference chip. It holds 2,048 leaky integrate-and-fire neurons, 64K synapses
+and a 16-step delay ring, and it turns axon events from the mesh into delayed,
+weighted charge, steps every neuron once per timestep on a barrier handshake,
+and sends the resulting spikes back to the mesh. The block is hand-written
+SystemVerilog for one 400 MHz clock on ASAP7 with its SRAM macros.
+
+```
+ s_axis_evt --> pb_ingress --> pb_syn_fetch --> pb_bank_router --> pb_ring_bank x4 --> pb_neuron_lane x4 --> pb_spike_egress --> m_axis_spk
+                event queue,   16K x 96 rows,   4x4 crossbar,      16 slots x 512,     leak, integrate,     2,048-bit map,
+                axon table,    two row banks,   per-bank queues    read-modify-write,  threshold, reset,    ascending order
+                step window    4 entries/cycle                     forwarding, wrap    refractory
+ step_req/step_done <--> pb_step_seq          APB <--> pb_regs          AXI4 <--> pb_table_port
+```
+
+## Features
+
+- AXI4-Stream event ingress and spike egress (32 bits), an AXI4 slave
+  (64 bits) for the axon, synapse, neuron-state and ring tables, and APB
+  registers.
+- Four synaptic accumulations per cycle: a synapse fetch that reads two
+  96-bit rows a cycle with two lists in flight, a 4x4 bank router, and four
+  ring banks with a five-stage read-modify-write pipeline, same-address
+  forwarding and combining of up to four contributions.
+- A 16-step delay ring with a wrap stage per bank, so that accumulation for
+  later steps continues while the current slot is read and cleared.
+- Four neuron lanes with a 12-bit fixed-point leak, 24-bit membranes, two
+  reset modes, refractory periods and 16 parameter profiles.
+- A step sequencer with per-epoch in-flight counters, so that no slot is read
+  before every contribution due to it has been added.
+- Event counters, sticky error flags and atomic profile updates.
+
+The specification is in `doc/interface.rst` (Phoebe-SNN neuron engine:
+interface) and the microarchitecture in `doc/design.rst`. The C register
+header is `include/pb_regs.h`.
+
+## Layout
+
+| Folder | Content |
+|---|---|
+| `rtl/` | RTL, file lists `pb_core.f` (synthesis) and `chk/pb_chk.f` (bound checkers) |
+| `dv/` | NumPy reference model, cocotb testbench, suites, coverage script |
+| `doc/` | Specification, design, design review, verification plans, known issues |
+| `murphi/` | Protocol models of the step protocol and the ring bank pipeline |
+| `formal/` | SymbiYosys proofs at reduced size |
+| `mutants/` | Mutant draw and run scripts and the mutant table |
+| `syn/` | Timing constraints |
+| `tools/` | Everything that names the simulator, synthesis, layout and equivalence tools; see `tools/README.rst` |
+
+## Use
+
+CI runs `bash .ci/run`, which installs the Python packages into a venv under
+`build/` and calls `make ci`. The make targets are listed below.
+
+| Target | Runs |
+|---|---|
+| `make ci` | lint, test, elab and mutants, with one closing count |
+| `make lint` | Verilator `-Wall` and slang on the synthesis and checker builds |
+| `make test` | every suite of `dv/suites` on the simulator of record (`SUITE=name` for one) |
+| `make elab` | synthesis read of the whole design: no latch, loop, undriven or multiply driven net |
+| `make mutants` | the mutants of the units listed in `MUTANT_UNITS` |
+| `make coverage` | every suite on Verilator with line and branch coverage and the cover points |
+| `make formal` | the SymbiYosys proofs |
+| `make model` | the Murphi protocol models (outside CI) |
+| `make synth` | full-size synthesis at 400 MHz, slow corner (outside CI) |
+
+## Results
+
+The measured figures are listed below with the make target that measured
+them. Accumulation rates are contributions added to the ring per cycle,
+measured as the specification's Performance section states.
+
+| Figure | Target | Measured | Target measured by |
+|---|---|---|---|
+| Accumulation, lists of 64 to 256, random targets | at least 3.2 per cycle | 3.755 | `make test SUITE=top_perf` |
+| Accumulation, targets striped across banks | at least 3.9 per cycle | 3.956 | `make test SUITE=top_perf` |
+| Accumulation, 256-entry list on one neuron | at least 1 per cycle | 4.000 | `make test SUITE=top_perf` |
+| Neuron phase, 2,048 neurons (PHASE_CYCLES) | at most 560 cycles | 522 | `make test SUITE=top_perf` |
+| Accumulation for later slots during a phase, random targets | at least 2 per cycle | 3.570 | `make test SUITE=top_perf` |
+| Same, all lists delay 16 tagged N | at least 2 per cycle | 2.333 | `make test SUITE=top_perf` |
+| Hot neuron during a phase, one slot | at least 1 per cycle | 3.419 | `make test SUITE=top_perf` |
+| Worst setup slack, 400 MHz, slow corner, before layout | 0 ps or more | +54 ps | `make synth` |
+| Cells (of which registers) | | 92,243 (16,777) | `make synth` |
+| Macros (2 axon, 24 synapse, 68 ring, 4 neuron state) | 98 | 98 | `make synth` |
+| Line coverage of the RTL | at least 90 % | 99.7 % | `make coverage` |
+| Branch coverage of the RTL | at least 90 % | 99.2 % | `make coverage` |
+| Mutants killed (of 30, at most two waived) | 28 | MUTANTS_KILLED | `make mutants` |
+
+The layout flow (`make pnr`) has not been built yet, so no routed timing,
+hold figure or netlist equivalence result exists. Synthesis, layout and
+equivalence run on the team's tools, which `tools/README.rst` names with their
+versions.
+
+## Known issues
+
+The known issues, missed targets and features not yet built are listed in
+`doc/known_issues.rst`.
