@@ -309,33 +309,32 @@ files, with the reason.
    * - ``top_reset``
      - simulator of record
      - 12
-     - 1
-     - 11
+     - 12
+     - 0
      - 2 minutes
    * - ``top_reset``
      - Verilator
      - 12
-     - 1
-     - 11
+     - 12
+     - 0
      - 4 minutes
    * - ``top_reset_x``
      - simulator of record
      - 12
-     - 1
-     - 11
+     - 12
+     - 0
      - 2 minutes
    * - ``top_reset_x``
      - Verilator
      - 12
-     - 1
-     - 11
+     - 12
+     - 0
      - 4 minutes
 
-One fault of the design accounts for every expected failure. AWREADY,
-WREADY and ARREADY are low in the first cycle after reset, so the AXI4 write
-and read offered there are not taken. The interface specification, in its
-section on reset, has every port ready in that cycle. Every reset test
-offers them, so every one fails on this alone.
+The AXI4 readies were at first low in the first cycle after reset, against
+the interface specification's section on reset, and every reset test failed
+on that alone. The table port now gates its readies with the reset itself,
+and every reset test passes.
 
 The measured sweep showed SWEEP_BUSY from the 4th to the 130th cycle after
 the reset release or the ring clear write, and PHASE_CYCLES read 522 with
