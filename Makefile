@@ -92,7 +92,7 @@ selftest:
 # Mutants
 # ============================================================================
 # A unit's mutants run here from the landing in which its own tests pass.
-MUTANT_UNITS ?= common syn_fetch ring_bank
+MUTANT_UNITS ?= common ingress syn_fetch bank_router ring_bank neuron_lane spike_egress step_seq regs table_port
 
 .PHONY: mutants
 mutants:

@@ -56,8 +56,9 @@ CI runs `bash .ci/run`, which installs the Python packages into a venv under
 
 | Target | Runs |
 |---|---|
-| `make ci` | lint, test, elab and mutants, with one closing count |
+| `make ci` | lint, model self-tests, test, elab, coverage and mutants, with one closing count |
 | `make lint` | Verilator `-Wall` and slang on the synthesis and checker builds |
+| `make selftest` | the self-tests of the reference model and the ring bank model |
 | `make test` | every suite of `dv/suites` on the simulator of record (`SUITE=name` for one) |
 | `make elab` | synthesis read of the whole design: no latch, loop, undriven or multiply driven net |
 | `make mutants` | the mutants of the units listed in `MUTANT_UNITS` |
@@ -86,7 +87,7 @@ measured as the specification's Performance section states.
 | Macros (2 axon, 24 synapse, 68 ring, 4 neuron state) | 98 | 98 | `make synth` |
 | Line coverage of the RTL | at least 90 % | 99.7 % | `make coverage` |
 | Branch coverage of the RTL | at least 90 % | 99.2 % | `make coverage` |
-| Mutants killed (of 30, at most two waived) | 28 | MUTANTS_KILLED | `make mutants` |
+| Mutants killed (of 30, at most two waived) | 28 | 28 killed, 2 waived | `make mutants` |
 
 The layout flow (`make pnr`) has not been built yet, so no routed timing,
 hold figure or netlist equivalence result exists. Synthesis, layout and
