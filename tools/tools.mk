@@ -10,6 +10,9 @@ PYTHON ?= python3
 
 TOOLS_NEEDED += poppy verilator gatesyn
 
+# The flow's platform files, where the machine does not set it
+FLOW_HOME ?= /opt/orfs/flow
+
 # ============================================================================
 # cocotb
 # ============================================================================
