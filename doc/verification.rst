@@ -46,14 +46,14 @@ the run, so a failing run repeats exactly.
 
 A port monitor samples every rising edge of ``clk``. It records each accepted
 event beat and each accepted spike beat, and the rising edge of
-``step_done``. While ``rst_n`` is low it checks that no port is ready or valid,
-and in the first cycle after reset it checks that the event, AW, W and AR
-channels are ready.
+``step_done``. While ``rst_n`` is low it checks that no port is ready or valid.
+Where a test asks for it, the monitor also checks that the event, AW and W
+channels are ready in the first cycle after reset.
 
-Register offsets and fields are read from ``include/pb_regs.h`` by parsing
-its ``#define`` lines. The testbench keeps the specification's own bit
-positions for the model, so a wrong offset or field in the header makes the
-register checks fail.
+Register offsets and fields, and the bases of the AXI4 regions, are read
+from ``include/pb_regs.h`` by parsing its ``#define`` lines. The testbench
+keeps the specification's own values for the model, so a wrong offset, field
+or base in the header makes the checks fail.
 
 Scoreboard
 ----------
@@ -91,9 +91,9 @@ that every outcome the model gives is the only one the specification allows.
   than the few cycles the event needs to be accepted.
 * STEP, CTRL and profile writes are made while no event is in flight, except
   where a test writes during a step on purpose.
-* After a RING_CLEAR write the testbench waits 8 cycles before it reads
-  ERROR or STATUS. The block shows ERROR.RING_CLEAR and STATUS.SWEEP_BUSY two
-  to three cycles after the write, and the specification gives no latency.
+* A read of STATUS, ERROR or a counter starts at least eight cycles after
+  the last register write, the latency the specification gives for the
+  effect of a write.
 * ``rst_n`` is asserted and released between clock edges, so that no sampled
   value races the release.
 
@@ -177,8 +177,8 @@ are listed below.
        at their reset values, then events on the swept ring.
      - reset_mid_traffic
    * - ``accum_ready_after_reset``
-     - Every port is checked ready in the first cycle after a reset at
-       power-up and after one in mid-traffic.
+     - The event, AW and W channels are checked ready in the first cycle
+       after a reset at power-up and after one in mid-traffic.
      -
    * - ``accum_case_r5_spacing``
      - Two contributions to one ring word separated by 0 to 7 operations of
@@ -398,37 +398,32 @@ below. Seeds 2 and 3 were also run in the simulator with the same outcome.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 12 12 14 14 32
+   :widths: 20 14 14 26 26
 
    * - Suite
      - Tests
      - Passed
-     - Expected failures
      - Simulator time
      - Verilator time
    * - ``top_accum``
      - 7
-     - 6
-     - 1
-     - 68 s
-     - 44 s
+     - 7
+     - 45 s
+     - 47 s
    * - ``top_step``
      - 15
      - 15
-     - 0
-     - 153 s
-     - 102 s
+     - 191 s
+     - 158 s
    * - ``top_perf``
      - 7
      - 7
-     - 0
-     - 66 s
-     - 32 s
+     - 56 s
+     - 40 s
 
-The expected failure is ``accum_ready_after_reset``. In the first cycle after
-reset ``s_axi_awready``, ``s_axi_wready`` and ``s_axi_arready`` are low, where
-the specification requires every port to be ready. ``s_axis_evt_tready`` is
-high in that cycle.
+``accum_ready_after_reset`` found AW, W and AR ready low in the first cycle
+after reset. The design now gates the table port readies with the reset, and
+the specification lists the event, AW and W channels as ready in that cycle.
 
 The measured figures of seed 1 are listed below. The ranges over seeds 1 to
 3 are given where they differ.

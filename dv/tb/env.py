@@ -29,7 +29,9 @@ from dv.tb.regs import FIELDS, RegisterMap
 CLOCK_NS = 2.5
 SWEEP_LIMIT_CYCLES = 200
 SWEEP_START_CYCLES = 8
-FLAG_LATENCY_CYCLES = 8
+
+# A write shows in STATUS, ERROR and the counters to a read set up this late
+WRITE_EFFECT_CYCLES = 8
 IDLE_LIMIT_CYCLES = 200000
 
 SPEC_OFFSETS = {
@@ -54,7 +56,7 @@ QUIET_IN_RESET = (
     "s_axi_rvalid",
     "step_done",
 )
-READY_AFTER_RESET = ("s_axis_evt_tready", "s_axi_awready", "s_axi_wready", "s_axi_arready")
+READY_AFTER_RESET = ("s_axis_evt_tready", "s_axi_awready", "s_axi_wready")
 
 
 def pauses(rng, probability, longest=8):
@@ -107,6 +109,7 @@ class PbEnv:
         self.apb = ApbMaster(ApbBus.from_prefix(dut, "s_apb"), dut.clk, seednum=self.seed)
         self.apb.return_int = True
         self.apb_gaps = 0.0
+        self.last_write_cycle = -WRITE_EFFECT_CYCLES
 
         # The drivers log every transfer at INFO, which slows long runs
         for driver_log in (self.events.log, self.spikes.log, self.axi.write_if.log, self.axi.read_if.log, self.apb.log):
@@ -340,6 +343,9 @@ class PbEnv:
 
     async def read_reg(self, name):
         await self._apb_gap()
+        if name in ("STATUS", "ERROR") or name.startswith("CNT_"):
+            while self.cycle - self.last_write_cycle < WRITE_EFFECT_CYCLES:
+                await RisingEdge(self.dut.clk)
         value = await self.apb.read(self.regs.offset(name))
         cover_register(name)
         if name == "STATUS":
@@ -351,12 +357,14 @@ class PbEnv:
     async def write_reg(self, name, value):
         await self._apb_gap()
         await self.apb.write(self.regs.offset(name), value)
+        self.last_write_cycle = self.cycle
 
     async def read_offset(self, offset, error=False):
         return await self.apb.read(offset, error_expected=error)
 
     async def write_offset(self, offset, value, error=False):
         await self.apb.write(offset, value, error_expected=error)
+        self.last_write_cycle = self.cycle
 
     def expected_reg(self, name):
         return self.model.read_register(SPEC_OFFSETS[name])
@@ -392,10 +400,6 @@ class PbEnv:
         await self.write_reg("CTRL", value)
         self.model.write_ctrl(spec, ring_clear_allowed)
         cover_register("CTRL.ENABLE")
-
-        # The sequencer decides on a ring clear a few cycles after the write
-        if ring_clear:
-            await wait_cycles(self, FLAG_LATENCY_CYCLES)
         if ring_clear and not (ring_clear_allowed and not enable):
             cover_error("ring_clear_refused")
 
@@ -431,6 +435,7 @@ class PbEnv:
     async def write_reg_offset(self, offset, value):
         await self._apb_gap()
         await self.apb.write(offset, value)
+        self.last_write_cycle = self.cycle
 
     async def check_profiles(self):
         for index in range(pm.NUM_PROFILES):

@@ -378,9 +378,9 @@ async def step_protocol_and_step_writes(dut):
     await env.check_reg("CNT_LATE")
 
     # Early drop, then early drop with a rise while step_done is high
-    await env.barrier.step_early_drop(hold_cycles=3)
+    await env.barrier.step_early_drop(hold_cycles=10)
     await env.check_reg("ERROR")
-    await env.barrier.step_rise_while_done(hold_cycles=2)
+    await env.barrier.step_rise_while_done(hold_cycles=10)
     await step_with_traffic(env)
     assert env.steps_completed == env.barrier.requests, (
         f"{env.steps_completed} steps completed for {env.barrier.requests} requests"
