@@ -526,8 +526,9 @@ word that was being written when reset arrived, whose content is then
 undefined. N is 0 after reset.
 
 After reset the block zeroes the whole ring, which takes 128 cycles
-(STATUS.SWEEP_BUSY). In the first cycle after reset the event port and the
-AXI4 address and write data channels are ready, and an APB access can start. Events are accepted into the ingress queue during the
+(STATUS.SWEEP_BUSY). In the first cycle after reset ``s_axis_evt_tready``,
+``s_axi_awready``, ``s_axi_wready`` and ``s_axi_arready`` are high, and an APB
+access can start. Events are accepted into the ingress queue during the
 sweep, but are processed only after it and while ENABLE is set. AXI4 accesses
 to the tables and neuron states proceed during the sweep, and ring reads wait
 for its end. A ``step_req`` that is high is acted on once the sweep has ended

@@ -71,7 +71,8 @@ CI runs `bash .ci/run`, which installs the Python packages into a venv under
 
 The measured figures are listed below with the make target that measured
 them. Accumulation rates are contributions added to the ring per cycle,
-measured as the specification's Performance section states.
+measured as the specification's Performance section states, on the fixed
+seed of each suite in the simulator of record.
 
 | Figure | Target | Measured | Target measured by |
 |---|---|---|---|
@@ -79,9 +80,10 @@ measured as the specification's Performance section states.
 | Accumulation, targets striped across banks | at least 3.9 per cycle | 3.956 | `make test SUITE=top_perf` |
 | Accumulation, 256-entry list on one neuron | at least 1 per cycle | 4.000 | `make test SUITE=top_perf` |
 | Neuron phase, 2,048 neurons (PHASE_CYCLES) | at most 560 cycles | 522 | `make test SUITE=top_perf` |
-| Accumulation for later slots during a phase, random targets | at least 2 per cycle | 3.570 | `make test SUITE=top_perf` |
-| Same, all lists delay 16 tagged N | at least 2 per cycle | 2.333 | `make test SUITE=top_perf` |
-| Hot neuron during a phase, one slot | at least 1 per cycle | 3.419 | `make test SUITE=top_perf` |
+| Accumulation for later slots during a phase, random targets | at least 2 per cycle | 3.424 | `make test SUITE=top_perf` |
+| Same, all lists delay 16 tagged N | at least 2 per cycle | 2.436 | `make test SUITE=top_perf` |
+| Hot neuron during a phase, one slot | at least 1 per cycle | 3.442 |
+| Hot neuron during a phase, random delays | at least 1 per cycle | 1.064 | `make test SUITE=top_perf` |
 | Worst setup slack, 400 MHz, slow corner, before layout | 0 ps or more | +54 ps | `make synth` |
 | Cells (of which registers) | | 92,243 (16,777) | `make synth` |
 | Macros (2 axon, 24 synapse, 68 ring, 4 neuron state) | 98 | 98 | `make synth` |
