@@ -97,4 +97,110 @@ module pb_bank_router_chk
     end
   end
 
+  // ==========================================================================
+  // Formal properties
+  // ==========================================================================
+  // The bank router proof, as run in simulation. One contribution at a time
+  // is tracked, on a lane that rotates every cycle, and the occupancy of each
+  // bank is rebuilt from the handshakes. The group contents are read from the
+  // unit by upward name.
+  localparam int unsigned ModelW = COUNT_W + 2;
+  localparam int unsigned LaneW = $clog2(SYN_PER_ROW);
+
+  pb_contrib_t [SYN_PER_ROW-1:0]             group;
+  logic                                      group_take;
+  logic        [  NUM_BANKS-1:0][ModelW-1:0] model_count_q;
+  logic        [  NUM_BANKS-1:0][ModelW-1:0] model_push;
+  logic        [SYN_PER_ROW-1:0][ModelW-1:0] lane_older;
+
+  assign group      = pb_bank_router.fetch_router_contrib;
+  assign group_take = router_fetch_ready && (|fetch_router_valid);
+
+  always_comb begin
+    model_push = '0;
+    for (int i = 0; i < SYN_PER_ROW; i++) begin
+      lane_older[i] = '0;
+      for (int j = 0; j < i; j++) begin
+        if (fetch_router_valid[j]
+            && group[j].neuron[BANK_W-1:0] == group[i].neuron[BANK_W-1:0]) begin
+          lane_older[i] = lane_older[i] + 1'b1;
+        end
+      end
+      if (group_take && fetch_router_valid[i]) begin
+        model_push[group[i].neuron[BANK_W-1:0]] = model_push[group[i].neuron[BANK_W-1:0]] + 1'b1;
+      end
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_model
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) model_count_q[b] <= '0;
+      else model_count_q[b] <= model_count_q[b] + model_push[b] - ModelW'(bank_pop[b]);
+    end
+  end
+
+  // Tracked contribution and the older entries of its bank still ahead of it
+  logic        [ LaneW-1:0] track_lane_q;
+  logic                     track_start;
+  logic                     tracking_q;
+  pb_contrib_t              tracked_q;
+  logic        [BANK_W-1:0] tracked_bank_q;
+  logic        [ModelW-1:0] tracked_ahead_q;
+  logic        [BANK_W-1:0] start_bank;
+
+  assign start_bank  = group[track_lane_q].neuron[BANK_W-1:0];
+  assign track_start = !tracking_q && group_take && fetch_router_valid[track_lane_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_lane_q <= '0;
+      tracking_q   <= 1'b0;
+    end else begin
+      track_lane_q <= track_lane_q + 1'b1;
+      if (track_start) begin
+        tracking_q <= 1'b1;
+      end else if (tracking_q && ModelW'(bank_pop[tracked_bank_q]) > tracked_ahead_q) begin
+        tracking_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (track_start) begin
+      tracked_q <= group[track_lane_q];
+      tracked_bank_q <= start_bank;
+      tracked_ahead_q <= model_count_q[start_bank] + lane_older[track_lane_q]
+                       - ModelW'(bank_pop[start_bank]);
+    end else if (tracking_q) begin
+      tracked_ahead_q <= tracked_ahead_q - ModelW'(bank_pop[tracked_bank_q]);
+    end
+  end
+
+  a_tracked_queued :
+  assert property (tracking_q |-> tracked_ahead_q < model_count_q[tracked_bank_q]);
+
+  a_tracked_at_head :
+  assert property (tracking_q && tracked_ahead_q < ModelW'(RING_LANES)
+    |-> head_valid[tracked_bank_q][tracked_ahead_q[1:0]]
+        && head_q[tracked_bank_q][tracked_ahead_q[1:0]] == tracked_q);
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_model_check
+    logic [RING_LANES-1:0] valid_model;
+
+    always_comb begin
+      for (int k = 0; k < RING_LANES; k++) valid_model[k] = model_count_q[b] > ModelW'(k);
+    end
+
+    a_model_in_range :
+    assert property (model_count_q[b] <= ModelW'(QUEUE_DEPTH));
+
+    a_valid_from_model :
+    assert property (head_valid[b] == valid_model);
+
+    for (genvar k = 0; k < RING_LANES; k++) begin : g_head
+      a_head_bank :
+      assert property (head_valid[b][k] |-> head_q[b][k].neuron[BANK_W-1:0] == BANK_W'(b));
+    end
+  end
+
 endmodule
