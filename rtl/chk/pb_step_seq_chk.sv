@@ -177,5 +177,180 @@ module pb_step_seq_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     seq_regs_sweep_busy |-> !seq_ingress_dispatch_en && !seq_phase_start);
 
+  // ==========================================================================
+  // Formal properties
+  // ==========================================================================
+  // The step sequencer proof, as run in simulation. The in-flight contents
+  // are rebuilt from the unit's inputs, which are read by upward name, and
+  // the input contracts that the proof assumes are checked here instead.
+  localparam int unsigned ModelW = INFLIGHT_W + 2;
+  localparam int unsigned AgeW = 16;
+  localparam int unsigned LaneBound = 1024;
+  localparam int unsigned EgressBound = 4096;
+  localparam int unsigned PendingBound = 64;
+  localparam int unsigned StepBound = PendingBound + LaneBound + EgressBound + 3;
+
+  logic              accept;
+  logic              accept_epoch;
+  logic              lookup;
+  logic              lookup_epoch;
+  logic [ModelW-1:0] lookup_length;
+  logic              egress_done;
+  logic [ModelW-1:0] queued_q      [2];
+  logic [ModelW-1:0] pending_q     [2];
+  logic [ModelW-1:0] retired       [2];
+  logic [ModelW-1:0] held          [2];
+
+  assign accept        = pb_step_seq.ingress_seq_accept;
+  assign accept_epoch  = pb_step_seq.ingress_seq_accept_epoch;
+  assign lookup        = pb_step_seq.ingress_seq_lookup;
+  assign lookup_epoch  = pb_step_seq.ingress_seq_lookup_epoch;
+  assign lookup_length = ModelW'(pb_step_seq.ingress_seq_lookup_length);
+  assign egress_done   = pb_step_seq.egress_seq_done;
+
+  always_comb begin
+    for (int e = 0; e < 2; e++) begin
+      retired[e] = '0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        retired[e] = retired[e] + ModelW'(pb_step_seq.bank_seq_retire[b][e]);
+      end
+      held[e] = ModelW'(accept_q && accept_epoch_q == e[0]);
+    end
+  end
+
+  // Events before lookup and contributions not yet retired, per epoch
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int e = 0; e < 2; e++) begin
+        queued_q[e]  <= '0;
+        pending_q[e] <= '0;
+      end
+    end else begin
+      for (int e = 0; e < 2; e++) begin
+        queued_q[e] <= queued_q[e] + ModelW'(accept && accept_epoch == e[0])
+                     - ModelW'(lookup && lookup_epoch == e[0]);
+        pending_q[e] <= pending_q[e] - retired[e]
+                      + ((lookup && lookup_epoch == e[0]) ? lookup_length : '0);
+      end
+    end
+  end
+
+  // Input contracts
+  for (genvar e = 0; e < 2; e++) begin : g_contract
+    a_lookup_has_event :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      lookup && lookup_epoch == e[0] |-> queued_q[e] != '0);
+
+    a_retire_within_pending :
+    assert property (@(posedge clk) disable iff (!rst_n) retired[e] <= pending_q[e]);
+
+    a_counter_matches_model :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ModelW'(inflight_q[e]) + held[e] == queued_q[e] + pending_q[e]);
+  end
+
+  a_late_after_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_ingress_drain_done && accept |-> accept_epoch != previous_epoch);
+
+  // Drain
+  a_model_drained_while_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_ingress_drain_done |-> queued_q[previous_epoch] + pending_q[previous_epoch] == '0
+        && held[previous_epoch] == '0);
+
+  a_model_drained_at_phase_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_phase_start |-> queued_q[previous_epoch] + pending_q[previous_epoch] == '0);
+
+  a_model_drained_in_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_regs_phase_busy |-> queued_q[previous_epoch] + pending_q[previous_epoch] == '0);
+
+  // Done only after every lane and the egress since the phase start
+  logic [NUM_BANKS-1:0] lanes_seen_q;
+  logic                 egress_seen_q;
+  logic                 step_done_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) step_done_q <= 1'b0;
+    else step_done_q <= step_done;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lanes_seen_q  <= '0;
+      egress_seen_q <= 1'b0;
+    end else if (seq_phase_start) begin
+      lanes_seen_q  <= lane_seq_done;
+      egress_seen_q <= egress_done;
+    end else if (step_done && !step_done_q) begin
+      lanes_seen_q  <= '0;
+      egress_seen_q <= 1'b0;
+    end else begin
+      lanes_seen_q  <= lanes_seen_q | lane_seq_done;
+      egress_seen_q <= egress_seen_q | egress_done;
+    end
+  end
+
+  a_done_after_lanes_and_egress :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      step_done
+  ) |-> lanes_seen_q == '1 && egress_seen_q);
+
+  // Progress. A request with the tile enabled, no sweep and the previous
+  // epoch empty is followed until step_done. It is dropped when the
+  // environment leaves the bounds under which the proof holds.
+  logic            armed_q;
+  logic            arm;
+  logic            armed_epoch_q;
+  logic [AgeW-1:0] age_q;
+  logic [AgeW-1:0] phase_age_q;
+  logic [AgeW-1:0] finish_age_q;
+  logic [AgeW-1:0] pending_age_q;
+  logic            bounds_kept;
+
+  assign arm = !armed_q && step_req && !step_done && regs_seq_enable && !regs_seq_step_wr
+            && !seq_regs_sweep_busy
+            && queued_q[previous_epoch] + pending_q[previous_epoch] == '0
+            && !(accept && accept_epoch == previous_epoch);
+
+  assign bounds_kept = step_req && regs_seq_enable && !regs_seq_step_wr
+      && pb_step_seq.bank_seq_sweep_busy == '0 && !(accept && accept_epoch == armed_epoch_q)
+      && pending_age_q < AgeW'(PendingBound)
+      && (phase_age_q < AgeW'(LaneBound) || lanes_seen_q == '1 || lane_seq_done == '1)
+      && (finish_age_q < AgeW'(EgressBound) || egress_seen_q || egress_done);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed_q       <= 1'b0;
+      armed_epoch_q <= 1'b0;
+      age_q         <= '0;
+      phase_age_q   <= '0;
+      finish_age_q  <= '0;
+      pending_age_q <= '0;
+    end else if (arm) begin
+      armed_q       <= 1'b1;
+      armed_epoch_q <= previous_epoch;
+      age_q         <= AgeW'(1);
+      phase_age_q   <= '0;
+      finish_age_q  <= '0;
+      pending_age_q <= AgeW'(regs_seq_profile_pending);
+    end else if (armed_q) begin
+      if (step_done || !bounds_kept) armed_q <= 1'b0;
+      if (age_q != '1) age_q <= age_q + 1'b1;
+      if (!seq_regs_phase_busy) phase_age_q <= '0;
+      else if (phase_age_q != '1) phase_age_q <= phase_age_q + 1'b1;
+      if (seq_regs_phase_busy) finish_age_q <= '0;
+      else if (lanes_seen_q == '1 && finish_age_q != '1) finish_age_q <= finish_age_q + 1'b1;
+      if (!regs_seq_profile_pending) pending_age_q <= '0;
+      else if (pending_age_q != '1) pending_age_q <= pending_age_q + 1'b1;
+    end
+  end
+
+  a_step_done_in_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    armed_q && bounds_kept |-> age_q <= AgeW'(StepBound));
+
 endmodule
 // verilator lint_on SYNCASYNCNET
