@@ -68,6 +68,11 @@ elab:
 synth: synth-netlist
 
 # ============================================================================
+# Formal proofs
+# ============================================================================
+include formal/formal.mk
+
+# ============================================================================
 # Protocol models, outside CI
 # ============================================================================
 include murphi/model.mk
@@ -122,7 +127,7 @@ check-tools:
 	exit $$missing
 
 # A target that stops before its closing count still counts as one failure.
-CI_TARGETS := lint selftest test elab coverage mutants
+CI_TARGETS := lint selftest test elab coverage formal mutants
 COUNT_LINE := ^([a-z]+: )?[0-9]+ passed, [0-9]+ failed$$
 
 .PHONY: ci

@@ -56,14 +56,14 @@ CI runs `bash .ci/run`, which installs the Python packages into a venv under
 
 | Target | Runs |
 |---|---|
-| `make ci` | lint, model self-tests, test, elab, coverage and mutants, with one closing count |
+| `make ci` | lint, model self-tests, test, elab, coverage, formal and mutants, with one closing count |
 | `make lint` | Verilator `-Wall` and slang on the synthesis and checker builds |
 | `make selftest` | the self-tests of the reference model and the ring bank model |
 | `make test` | every suite of `dv/suites` on the simulator of record (`SUITE=name` for one) |
 | `make elab` | synthesis read of the whole design: no latch, loop, undriven or multiply driven net |
 | `make mutants` | the mutants of the units listed in `MUTANT_UNITS` |
 | `make coverage` | every suite on Verilator with line and branch coverage and the cover points |
-| `make formal` | the SymbiYosys proofs |
+| `make formal` | the SymbiYosys proofs of the router and the sequencer |
 | `make model` | the Murphi protocol models (outside CI) |
 | `make synth` | full-size synthesis at 400 MHz, slow corner (outside CI) |
 
