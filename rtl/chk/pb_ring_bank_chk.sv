@@ -415,5 +415,151 @@ module pb_ring_bank_chk
       !(ram_re[m] && ram_we[m] && (ram_raddr[m] == ram_waddr[m])));
   end
 
+  // ==========================================================================
+  // Formal properties
+  // ==========================================================================
+  // The accumulate proof's landing and Clear properties, for one tracked
+  // neuron and slot: the first popped after reset. Every charge is zero until
+  // the first pop, so the tracked charge is shadowed exactly from there on.
+  localparam int unsigned SumW = 24;
+  localparam logic signed [CHARGE_W-1:0] ChargeLimit = 4096;
+
+  logic                    track_valid_q;
+  logic [     LOCAL_W-1:0] track_local_q;
+  logic [      SLOT_W-1:0] track_slot_q;
+  logic [ RING_WORD_W-1:0] track_word;
+  logic [       LaneW-1:0] track_lane;
+  logic                    track_in_stage;
+  logic [RING_MACRO_W-1:0] track_macro;
+
+  assign track_word     = track_local_q[LOCAL_W-1:LaneW];
+  assign track_lane     = track_local_q[LaneW-1:0];
+  assign track_in_stage = track_slot_q == seq_bank_step;
+  assign track_macro    = RING_MACRO_W'(track_slot_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_valid_q <= 1'b0;
+    end else if (!track_valid_q && bank_router_pop != '0) begin
+      track_valid_q <= 1'b1;
+      track_local_q <= pop_local;
+      track_slot_q  <= router_bank_head[0].slot;
+    end
+  end
+
+  // Writes to the tracked word of the slot and of the stage
+  logic                           acc_we;
+  logic        [RING_MACRO_W-1:0] acc_macro;
+  logic                           slot_hit;
+  logic                           stage_hit;
+  logic signed [    CHARGE_W-1:0] slot_new;
+  logic signed [    CHARGE_W-1:0] stage_new;
+  logic signed [    CHARGE_W-1:0] slot_charge_q;
+  logic signed [    CHARGE_W-1:0] stage_charge_q;
+
+  assign acc_we = pb_ring_bank.rmw_ram_acc_we_s4;
+  assign acc_macro = pb_ring_bank.rmw_ram_acc_macro_s4;
+  assign slot_hit = ram_we[track_macro] && ram_waddr[track_macro] == RAM_ADDR_W'(track_word);
+  assign stage_hit = ram_we[RING_STAGE_MACRO]
+                  && ram_waddr[RING_STAGE_MACRO] == RAM_ADDR_W'(track_word);
+  assign slot_new = ram_wdata[track_macro][track_lane*CHARGE_W+:CHARGE_W];
+  assign stage_new = ram_wdata[RING_STAGE_MACRO][track_lane*CHARGE_W+:CHARGE_W];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_charge_q  <= '0;
+      stage_charge_q <= '0;
+    end else if (track_valid_q) begin
+      if (slot_hit) slot_charge_q <= slot_new;
+      if (stage_hit) stage_charge_q <= stage_new;
+    end
+  end
+
+  // Weights popped for the tracked neuron and slot, and whether to the stage
+  logic signed [SumW-1:0] pop_sum;
+  logic                   pop_tracked;
+  logic signed [SumW-1:0] pop_sum_q   [WriteLatency];
+  logic                   pop_stage_q [WriteLatency];
+
+  assign pop_tracked = bank_router_pop != '0 && (!track_valid_q
+      || (pop_local == track_local_q && router_bank_head[0].slot == track_slot_q));
+
+  always_comb begin
+    pop_sum = '0;
+    for (int j = 0; j < RING_LANES; j++) begin
+      if (pop_tracked && j < int'(bank_router_pop)) begin
+        pop_sum = pop_sum + SumW'(router_bank_head[j].weight);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < WriteLatency; k++) begin
+        pop_sum_q[k]   <= '0;
+        pop_stage_q[k] <= 1'b0;
+      end
+    end else begin
+      pop_sum_q[0]   <= pop_sum;
+      pop_stage_q[0] <= pop_macro == RING_STAGE_MACRO;
+      for (int k = 1; k < WriteLatency; k++) begin
+        pop_sum_q[k]   <= pop_sum_q[k-1];
+        pop_stage_q[k] <= pop_stage_q[k-1];
+      end
+    end
+  end
+
+  // Landing, checked away from the rails where no clamp can act
+  logic                   slot_acc;
+  logic                   stage_acc;
+  logic                   far_from_rails;
+  logic signed [SumW-1:0] slot_delta;
+  logic signed [SumW-1:0] stage_delta;
+  logic signed [SumW-1:0] slot_expect;
+  logic signed [SumW-1:0] stage_expect;
+
+  assign slot_acc = slot_hit && acc_we && acc_macro == track_macro;
+  assign stage_acc = stage_hit && acc_we && acc_macro == RING_STAGE_MACRO;
+  assign slot_delta = slot_acc ? SumW'(slot_new) - SumW'(slot_charge_q) : '0;
+  assign stage_delta = stage_acc ? SumW'(stage_new) - SumW'(stage_charge_q) : '0;
+  assign slot_expect = pop_stage_q[WriteLatency-1] ? '0 : pop_sum_q[WriteLatency-1];
+  assign stage_expect = pop_stage_q[WriteLatency-1] ? pop_sum_q[WriteLatency-1] : '0;
+  assign far_from_rails = slot_charge_q < ChargeLimit && slot_charge_q > -ChargeLimit
+                       && stage_charge_q < ChargeLimit && stage_charge_q > -ChargeLimit;
+
+  a_slot_lands :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    track_valid_q && far_from_rails |-> slot_delta == slot_expect);
+
+  a_stage_lands :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    track_valid_q && far_from_rails && track_in_stage |-> stage_delta == stage_expect);
+
+  // Clear: the slot goes to the lane, the stage moves into the slot
+  logic [RING_WORD_W-1:0] charge_word_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) charge_word_q <= '0;
+    else if (seq_bank_phase_start) charge_word_q <= '0;
+    else if (bank_lane_charge_valid) charge_word_q <= charge_word_q + 1'b1;
+  end
+
+  a_clear_hands_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    track_valid_q && bank_lane_charge_valid && track_in_stage && charge_word_q == track_word
+    |-> bank_lane_charge[track_lane*CHARGE_W+:CHARGE_W] == slot_charge_q);
+
+  a_clear_moves_stage :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    track_valid_q && slot_hit && !slot_acc && !bank_seq_sweep_busy |-> slot_new == stage_charge_q);
+
+  a_clear_zeroes_stage :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    track_valid_q && stage_hit && !stage_acc |-> stage_new == '0);
+
+  a_stage_empty_at_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    track_valid_q && seq_bank_step_inc |-> stage_charge_q == '0);
+
 endmodule
 // verilator lint_on SYNCASYNCNET
