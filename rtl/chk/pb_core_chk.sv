@@ -142,5 +142,154 @@ module pb_core_chk
     !rst_n ##1 !rst_n |-> !s_axis_evt_tready && !s_axi_awready && !s_axi_wready && !s_axi_arready
         && !s_apb_pready && !m_axis_spk_tvalid && !s_axi_bvalid && !s_axi_rvalid && !step_done);
 
+  // ==========================================================================
+  // Formal properties
+  // ==========================================================================
+  // The accumulate proof across the router and the banks, as run in
+  // simulation. One neuron and slot are tracked, those of the first
+  // contribution that leaves the fetch after reset, and its dispatched and
+  // retired sums must agree whenever nothing is in flight. Unit signals are
+  // read from the top level by upward name.
+  localparam int unsigned SumW = 24;
+  localparam int unsigned CountW = 24;
+
+  pb_contrib_t [SYN_PER_ROW-1:0] group;
+  logic                          group_take;
+
+  assign group = pb_core.fetch_router_contrib;
+  assign group_take = pb_core.router_fetch_ready && (|pb_core.fetch_router_valid);
+
+  // Tracked neuron and slot
+  logic                track_valid_q;
+  logic [NEURON_W-1:0] track_neuron_q;
+  logic [  SLOT_W-1:0] track_slot_q;
+  logic [  BANK_W-1:0] track_bank;
+  logic [ LOCAL_W-1:0] track_local;
+
+  assign track_bank  = track_neuron_q[BANK_W-1:0];
+  assign track_local = track_neuron_q[NEURON_W-1:BANK_W];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_valid_q <= 1'b0;
+    end else if (!track_valid_q && group_take && pb_core.fetch_router_valid[0]) begin
+      track_valid_q  <= 1'b1;
+      track_neuron_q <= group[0].neuron;
+      track_slot_q   <= group[0].slot;
+    end
+  end
+
+  // Dispatched weights and contributions
+  logic signed [  SumW-1:0] dispatched_add;
+  logic        [CountW-1:0] accepted;
+  logic        [CountW-1:0] retired;
+
+  always_comb begin
+    dispatched_add = '0;
+    accepted = '0;
+    retired = '0;
+    for (int i = 0; i < SYN_PER_ROW; i++) begin
+      if (group_take && pb_core.fetch_router_valid[i]) begin
+        accepted = accepted + 1'b1;
+        if ((track_valid_q ? track_neuron_q : group[0].neuron) == group[i].neuron
+            && (track_valid_q ? track_slot_q : group[0].slot) == group[i].slot) begin
+          dispatched_add = dispatched_add + SumW'(group[i].weight);
+        end
+      end
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      retired = retired + CountW'(bank_seq_retire[b][0]) + CountW'(bank_seq_retire[b][1]);
+    end
+  end
+
+  // Accumulate writes of every bank to the tracked word
+  logic [NUM_BANKS-1:0]                                    bank_acc_we;
+  logic [NUM_BANKS-1:0][RING_MACRO_W-1:0]                  bank_acc_macro;
+  logic [NUM_BANKS-1:0][ RING_MACROS-1:0]                  bank_we;
+  logic [NUM_BANKS-1:0][ RING_MACROS-1:0][RING_WORD_W-1:0] bank_waddr;
+  logic [NUM_BANKS-1:0][ RING_MACROS-1:0][RING_DATA_W-1:0] bank_wdata;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_port
+    assign bank_acc_we[b]    = pb_core.g_bank[b].u_ring_bank.rmw_ram_acc_we_s4;
+    assign bank_acc_macro[b] = pb_core.g_bank[b].u_ring_bank.rmw_ram_acc_macro_s4;
+    for (genvar m = 0; m < RING_MACROS; m++) begin : g_macro
+      assign bank_we[b][m]    = pb_core.g_bank[b].u_ring_bank.ram_we[m];
+      assign bank_waddr[b][m] = RING_WORD_W'(pb_core.g_bank[b].u_ring_bank.ram_waddr[m]);
+      assign bank_wdata[b][m] = pb_core.g_bank[b].u_ring_bank.ram_wdata[m];
+    end
+  end
+
+  logic        [ RING_WORD_W-1:0] track_word;
+  logic        [             1:0] track_lane;
+  logic        [RING_MACRO_W-1:0] track_macro;
+  logic                           slot_acc;
+  logic                           stage_acc;
+  logic signed [    CHARGE_W-1:0] slot_new;
+  logic signed [    CHARGE_W-1:0] stage_new;
+  logic signed [    CHARGE_W-1:0] slot_charge_q;
+  logic signed [    CHARGE_W-1:0] stage_charge_q;
+
+  assign track_word = track_local[LOCAL_W-1:2];
+  assign track_lane = track_local[1:0];
+  assign track_macro = RING_MACRO_W'(track_slot_q);
+  assign slot_new = bank_wdata[track_bank][track_macro][track_lane*CHARGE_W+:CHARGE_W];
+  assign stage_new = bank_wdata[track_bank][RING_STAGE_MACRO][track_lane*CHARGE_W+:CHARGE_W];
+  assign slot_acc    = bank_acc_we[track_bank] && bank_acc_macro[track_bank] == track_macro
+                    && bank_we[track_bank][track_macro]
+                    && bank_waddr[track_bank][track_macro] == track_word;
+  assign stage_acc   = bank_acc_we[track_bank] && bank_acc_macro[track_bank] == RING_STAGE_MACRO
+                    && bank_waddr[track_bank][RING_STAGE_MACRO] == track_word
+                    && track_slot_q == pb_core.seq_step[SLOT_W-1:0];
+
+  // Sums, counts and a flag for a charge that reached a rail
+  logic signed [  SumW-1:0] dispatched_sum_q;
+  logic signed [  SumW-1:0] retired_sum_q;
+  logic        [CountW-1:0] dispatched_count_q;
+  logic        [CountW-1:0] retired_count_q;
+  logic                     railed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dispatched_sum_q   <= '0;
+      retired_sum_q      <= '0;
+      dispatched_count_q <= '0;
+      retired_count_q    <= '0;
+      railed_q           <= 1'b0;
+      slot_charge_q      <= '0;
+      stage_charge_q     <= '0;
+    end else begin
+      dispatched_sum_q   <= dispatched_sum_q + dispatched_add;
+      dispatched_count_q <= dispatched_count_q + accepted;
+      retired_count_q    <= retired_count_q + retired;
+      if (slot_acc) begin
+        retired_sum_q <= retired_sum_q + SumW'(slot_new) - SumW'(slot_charge_q);
+      end else if (stage_acc) begin
+        retired_sum_q <= retired_sum_q + SumW'(stage_new) - SumW'(stage_charge_q);
+      end
+      if ((slot_acc && (slot_new == '1 << (CHARGE_W - 1) || slot_new == ~('1 << (CHARGE_W - 1))))
+          || (stage_acc && (stage_new == '1 << (CHARGE_W - 1)
+                            || stage_new == ~('1 << (CHARGE_W - 1))))) begin
+        railed_q <= 1'b1;
+      end
+      if (track_valid_q && bank_we[track_bank][track_macro]
+          && bank_waddr[track_bank][track_macro] == track_word) begin
+        slot_charge_q <= slot_new;
+      end
+      if (track_valid_q && bank_we[track_bank][RING_STAGE_MACRO]
+          && bank_waddr[track_bank][RING_STAGE_MACRO] == track_word) begin
+        stage_charge_q <= stage_new;
+      end
+    end
+  end
+
+  a_retire_not_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    retired_count_q + retired <= dispatched_count_q);
+
+  a_sums_agree :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    track_valid_q && !railed_q && retired_count_q == dispatched_count_q
+    |-> retired_sum_q == dispatched_sum_q);
+
 endmodule
 // verilator lint_on SYNCASYNCNET
