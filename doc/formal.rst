@@ -183,17 +183,17 @@ at this size, which returns a free value where the macro leaves a read
 undefined.
 
 The proof is bounded, and the depth is the limit. The first accumulate write
-can happen in cycle 10 at the earliest, after reset and the four-cycle
-sweep, and the first Clear write in cycle 12, so the bound covers the first groups of each bank
-and the first Clear of a phase, but not a whole phase, a step increment or
-the wrap of a delay of 16 onto the slot being cleared. Each further cycle
-costs several times the previous one. The global sum compared at quiet points
-does not finish beyond 12 cycles within the run-time budget, because the
-solver must count every entry through the queues. The per-pop landing checks
-therefore carry the proof, and together with the router proof they imply the
-sum. The full-size ring is
-checked in simulation by the ring bank checker, which shadows every macro
-and compares every write, Clear word and ring read.
+can happen in cycle 10 at the earliest, after reset and the four-cycle sweep,
+and the first Clear write in cycle 12, so the bound covers the first groups of
+each bank and the first Clear of a phase, but not a whole phase, a step
+increment or the wrap of a delay of 16 onto the slot being cleared. Each
+further cycle costs several times the previous one. The global sum compared at
+quiet points does not finish beyond 12 cycles within the run-time budget,
+because the solver must count every entry through the queues. The per-pop
+landing checks therefore carry the proof, and together with the router proof
+they imply the sum. The full-size ring is checked in simulation by the ring
+bank checker, which shadows every macro and compares every write, Clear word
+and ring read.
 
 Properties in simulation
 ========================
