@@ -41,8 +41,8 @@ The three proofs are listed below.
    * - accumulate
      - ``pb_bank_router``, two ``pb_ring_bank``, sequencer stub
      - bounded model check
-     - 13 cycles (landing), 12 cycles (sums)
-     - about 5 min, with both tasks in parallel
+     - 13 cycles
+     - about 5 min
 
 ``make formal`` runs every job, prints one line per proof and a closing
 count, and takes about 6 minutes on two cores. A proof passes only when every
@@ -145,7 +145,7 @@ Ring reads are free. A neuron and a slot are picked freely in reset and
 tracked. Their charge in the slot macro and in the wrap stage is shadowed
 from the macro write ports.
 
-The properties of the landing task are listed below.
+The properties are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -169,11 +169,13 @@ The properties of the landing task are listed below.
    * - ``a_stage_empty_at_step``
      - The stage is empty when N increments.
 
-The sums task adds ``a_sums_agree``: whenever every dispatched contribution
-has retired, the weights dispatched at the fetch for the tracked neuron and
-slot equal the sum of the changes that accumulate writes made to its slot or
-stage charge. It also checks that no bank retires more contributions than
-were dispatched (``a_retire_not_ahead``).
+The sum of the dispatched weights is not compared with the sum retired to the
+ring in the proof itself. A comparison at quiet points, when every dispatched
+contribution has retired, does not finish at 13 cycles within the run-time
+budget, because the solver must count every entry through the queues, and at
+12 cycles the first write cannot yet be compared. The per-pop landing checks are its local
+form, and together with the router proof they imply it. The comparison itself
+runs in simulation in the top-level checker.
 
 The weights are limited to -4 to 3 and the landing checks apply while the
 tracked charges are within 4,096 of zero, which every reachable charge is
@@ -182,18 +184,16 @@ under ``PB_MACROS`` by a 1R1W model of four words, the words that a bank uses
 at this size, which returns a free value where the macro leaves a read
 undefined.
 
-The proof is bounded, and the depth is the limit. The first accumulate write
-can happen in cycle 10 at the earliest, after reset and the four-cycle sweep,
-and the first Clear write in cycle 12, so the bound covers the first groups of
-each bank and the first Clear of a phase, but not a whole phase, a step
-increment or the wrap of a delay of 16 onto the slot being cleared. Each
-further cycle costs several times the previous one. The global sum compared at
-quiet points does not finish beyond 12 cycles within the run-time budget,
-because the solver must count every entry through the queues. The per-pop
-landing checks therefore carry the proof, and together with the router proof
-they imply the sum. The full-size ring is checked in simulation by the ring
-bank checker, which shadows every macro and compares every write, Clear word
-and ring read.
+The proof is bounded, and the depth is the limit. After reset and the
+four-cycle sweep the first pop can happen in cycle 7 and its write four cycles
+later, in cycle 11. The bound therefore covers the first two groups of a bank,
+with forwarding from the operation one ahead, but not forwarding from two or
+three ahead, a Clear write, a whole phase, a step increment or the wrap of a
+delay of 16 onto the slot being cleared. The Clear properties are in the
+harness for deeper runs, and each further cycle costs several times the
+previous one. The full-size ring is checked in simulation by the ring bank
+checker, which shadows every macro and compares every write, Clear word and
+ring read, and by the checker sections listed below.
 
 Properties in simulation
 ========================
