@@ -60,11 +60,12 @@ and a reason each. None of them is known to corrupt data or hang the block.
      - The Clear's slot read is not forwarded. It relies on the drain rule,
        which is asserted in the ring bank checker and proved for the
        sequencer, not handled in hardware.
-   * - Accumulation proof not closed
-     - The SymbiYosys proof that every dispatched weight lands once in slot
-       (t + d) mod 16 over the router and two ring banks is not closed. The
-       router and sequencer proofs pass (``make formal``), and the
-       accumulation properties are checked in simulation only.
+   * - Accumulation proof bounded
+     - The proof over the router and two ring banks is a bounded check of
+       13 cycles (``make formal``). It covers the first groups of each bank
+       but no Clear, phase, step increment or delay-16 wrap, and it does not
+       compare dispatched and retired sums. Those are checked in simulation
+       only.
    * - Reduced-size build
      - The ``PB_SMALL`` build is linted and used by the formal proofs but is
        not simulated.

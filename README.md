@@ -63,7 +63,7 @@ CI runs `bash .ci/run`, which installs the Python packages into a venv under
 | `make elab` | synthesis read of the whole design: no latch, loop, undriven or multiply driven net |
 | `make mutants` | the mutants of the units listed in `MUTANT_UNITS` |
 | `make coverage` | every suite on Verilator with line and branch coverage and the cover points |
-| `make formal` | the SymbiYosys proofs of the router and the sequencer |
+| `make formal` | the SymbiYosys proofs of the router and the sequencer, and a bounded accumulation proof |
 | `make model` | the Murphi protocol models (outside CI) |
 | `make synth` | full-size synthesis at 400 MHz, slow corner (outside CI) |
 
