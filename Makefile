@@ -9,7 +9,7 @@ JOBS   ?= 2
 SIM    ?= sim
 SUITE  ?=
 
-TOOLS_NEEDED := slang verilator
+TOOLS_NEEDED := slang verilator verible-verilog-format
 
 include tools/tools.mk
 
@@ -39,6 +39,10 @@ LINT_CHK  := -f rtl/pb_core.f -f rtl/chk/pb_chk.f
 VERILATOR_LINT := verilator --lint-only -Wall --assert --top-module $(LINT_TOP) lint/verilator.vlt
 SLANG_LINT     := slang -Werror --top $(LINT_TOP)
 
+# every SystemVerilog file of the design, testbench and proofs, in Verible's format
+FORMAT_FILES  = $(sort $(shell find rtl dv formal -name '*.sv' -o -name '*.svh'))
+FORMAT_VERIFY = verible-verilog-format --verify --inplace
+
 .PHONY: lint
 lint:
 	@$(RUN_CHECK); \
@@ -46,6 +50,7 @@ lint:
 	run_check lint-slang-core $(SLANG_LINT) $(LINT_CORE); \
 	run_check lint-verilator-chk $(VERILATOR_LINT) $(LINT_CHK); \
 	run_check lint-slang-chk $(SLANG_LINT) $(LINT_CHK); \
+	run_check lint-format $(FORMAT_VERIFY) $(FORMAT_FILES); \
 	$(TALLY)
 
 # ============================================================================

@@ -78,7 +78,7 @@ package pb_pkg;
   // Stream beats
   // ==========================================================================
   typedef struct packed {
-    logic [STEP_W-1:0] tag;
+    logic [STEP_W-1:0]     tag;
     logic [3:0]            reserved;
     logic [EVT_AXON_W-1:0] axon;
   } pb_evt_beat_t;
@@ -111,8 +111,8 @@ package pb_pkg;
   } pb_neuron_state_t;
 
   typedef enum logic {
-    RESET_TO_ZERO      = 1'b0,
-    RESET_SUBTRACT     = 1'b1
+    RESET_TO_ZERO  = 1'b0,
+    RESET_SUBTRACT = 1'b1
   } pb_reset_mode_e;
 
   typedef struct packed {

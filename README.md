@@ -57,7 +57,7 @@ CI runs `bash .ci/run`, which installs the Python packages into a venv under
 | Target | Runs |
 |---|---|
 | `make ci` | lint, model self-tests, test, elab, coverage, formal and mutants, with one closing count |
-| `make lint` | Verilator `-Wall` and slang on the synthesis and checker builds |
+| `make lint` | Verilator `-Wall` and slang on the synthesis and checker builds, and Verible's format check on every SystemVerilog file |
 | `make selftest` | the self-tests of the reference model and the ring bank model |
 | `make test` | every suite of `dv/suites` on the simulator of record (`SUITE=name` for one) |
 | `make elab` | synthesis read of the whole design: no latch, loop, undriven or multiply driven net |
