@@ -82,7 +82,7 @@ seed of each suite in the simulator of record.
 | Neuron phase, 2,048 neurons (PHASE_CYCLES) | at most 560 cycles | 522 | `make test SUITE=top_perf` |
 | Accumulation for later slots during a phase, random targets | at least 2 per cycle | 3.424 | `make test SUITE=top_perf` |
 | Same, all lists delay 16 tagged N | at least 2 per cycle | 2.436 | `make test SUITE=top_perf` |
-| Hot neuron during a phase, one slot | at least 1 per cycle | 3.442 |
+| Hot neuron during a phase, one slot | at least 1 per cycle | 3.442 | `make test SUITE=top_perf` |
 | Hot neuron during a phase, random delays | at least 1 per cycle | 1.064 | `make test SUITE=top_perf` |
 | Worst setup slack, 400 MHz, slow corner, before layout | 0 ps or more | +54 ps | `make synth` |
 | Cells (of which registers) | | 92,243 (16,777) | `make synth` |
