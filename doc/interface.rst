@@ -525,10 +525,23 @@ table, the synapse table and the neuron states keep their contents, except a
 word that was being written when reset arrived, whose content is then
 undefined. N is 0 after reset.
 
+The first cycle after reset is the cycle that ends with the first rising edge
+of ``clk`` at which ``rst_n`` is high. Each ready of the block
+(``s_axis_evt_tready``, ``s_axi_awready``, ``s_axi_wready``, ``s_axi_arready``
+and ``s_apb_pready``) is driven by a flop that is low in reset and is set by
+that edge, so every ready is low in the first cycle after reset and can be
+high from the second. A transfer offered in the first cycle after reset waits
+for its ready and then completes normally. An APB setup phase in the first
+cycle after reset is seen by the block, and its access phase completes in the
+second cycle. No output of the block is a function of ``rst_n`` other than
+through a flop.
+
+An APB access phase whose setup phase the block did not see, because the
+setup phase fell in reset, completes with PSLVERR high and PRDATA zero and has
+no effect.
+
 After reset the block zeroes the whole ring, which takes 128 cycles
-(STATUS.SWEEP_BUSY). In the first cycle after reset ``s_axis_evt_tready``,
-``s_axi_awready``, ``s_axi_wready`` and ``s_axi_arready`` are high, and an APB
-access can start. Events are accepted into the ingress queue during the
+(STATUS.SWEEP_BUSY). Events are accepted into the ingress queue during the
 sweep, but are processed only after it and while ENABLE is set. AXI4 accesses
 to the tables and neuron states proceed during the sweep, and ring reads wait
 for its end. A ``step_req`` that is high is acted on once the sweep has ended
@@ -831,6 +844,8 @@ The error cases and their outcomes are listed below.
    * - AXI4 access to an unmapped address
      - DECERR
    * - APB access to an unmapped address
+     - PSLVERR, write ignored, read returns zero
+   * - APB access phase whose setup phase fell in reset
      - PSLVERR, write ignored, read returns zero
 
 Performance
