@@ -6,10 +6,7 @@ module pb_ingress
   import pb_pkg::*;
 (
     input logic clk,
-    // rst_n also gates tready, so that no event is taken during reset
-    /* verilator lint_off SYNCASYNCNET */
     input logic rst_n,
-    /* verilator lint_on SYNCASYNCNET */
 
     // Event stream
     input  logic                s_axis_evt_tvalid,
@@ -87,9 +84,11 @@ module pb_ingress
   evt_entry_t                         queue_head;
   logic                               queue_full;
   logic                               queue_empty;
-  // Occupancy outputs that the dispatch does not need
-  /* verilator lint_off UNUSEDSIGNAL */
   logic           [  EVT_COUNT_W-1:0] queue_count;
+  logic                               queue_full_next;
+  logic                               evt_ready_q;
+  // Occupancy output that the dispatch does not need
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                               desc_full;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -180,9 +179,22 @@ module pb_ingress
       .count    (queue_count)
   );
 
-  // Reset is released synchronously, so it can gate tready directly and the
-  // port is ready in the first cycle after reset.
-  assign s_axis_evt_tready = rst_n && !queue_full;
+  // tready is a registered copy of the inverted full flag, computed from the
+  // same push and pop as the queue's own. Reset clears it, so the port takes
+  // no beat in reset or in the first cycle after it.
+  always_comb begin
+    queue_full_next = queue_full;
+    if (port_accept && !dispatch_s0)
+      queue_full_next = queue_count == EVT_COUNT_W'(EVT_QUEUE_DEPTH - 1);
+    if (dispatch_s0 && !port_accept) queue_full_next = 1'b0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) evt_ready_q <= 1'b0;
+    else evt_ready_q <= !queue_full_next;
+  end
+
+  assign s_axis_evt_tready = evt_ready_q;
 
   // ==========================================================================
   // Dispatch and table port arbitration (s0)

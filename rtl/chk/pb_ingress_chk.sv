@@ -77,17 +77,27 @@ module pb_ingress_chk
   // ==========================================================================
   // Event port
   // ==========================================================================
+  // Checked from the second sampled cycle of reset, because a reset that is
+  // low from time zero clears the ready flop only at the first clock edge.
   a_no_ready_in_reset :
-  assert property (disable iff (1'b0) !rst_n |-> !s_axis_evt_tready);
+  assert property (disable iff (1'b0) !rst_n ##1 !rst_n |-> !s_axis_evt_tready);
 
-  // tready is gated by rst_n itself, so these two also take the sampled
-  // rst_n. At a release on a clock edge, disable iff sees rst_n high while
-  // tready is still sampled low.
+  // The first cycle after reset is the one whose closing edge is the first
+  // to sample rst_n high, so the edge before it sampled rst_n low.
+  a_no_ready_first_cycle :
+  assert property (!$past(rst_n) |-> !s_axis_evt_tready);
+
+  a_no_fire_first_cycle :
+  assert property (!$past(rst_n) |-> !fire);
+
+  a_ready_second_cycle :
+  assert property (!$past(rst_n) |=> s_axis_evt_tready);
+
   a_ready_unless_full :
-  assert property (rst_n && !s_axis_evt_tready |-> queue_full);
+  assert property ($past(rst_n) |-> s_axis_evt_tready == !queue_full);
 
   a_evt_held :
-  assert property (rst_n && evt_wait |=> s_axis_evt_tvalid && $stable(s_axis_evt_tdata));
+  assert property (evt_wait |=> s_axis_evt_tvalid && $stable(s_axis_evt_tdata));
 
   // ==========================================================================
   // Classification
