@@ -100,6 +100,8 @@ module pb_regs
 
   logic                     apb_setup;
   logic                     apb_access;
+  logic                     apb_unseen;
+  logic                     apb_decode;
   logic                     apb_write;
   logic                     setup_write;
   logic [        WordW-1:0] setup_word;
@@ -111,7 +113,14 @@ module pb_regs
 
   assign apb_setup = s_apb_psel && !s_apb_penable;
   assign apb_access = s_apb_psel && s_apb_penable;
-  assign setup_write = s_apb_pwrite;
+
+  // An access phase in the first cycle after reset has its setup phase in
+  // reset. It is decoded like a setup of its own that answers PSLVERR and
+  // zero, so it completes one cycle later with no effect.
+  assign apb_unseen = apb_access && !live_q;
+  assign apb_decode = apb_setup || apb_unseen;
+
+  assign setup_write = apb_setup && s_apb_pwrite;
   assign setup_word = s_apb_paddr[APB_ADDR_W-1:2];
 
   assign s_apb_pready = live_q && !(hi_write_q && profile_pending_q);
@@ -142,20 +151,20 @@ module pb_regs
       pslverr_q     <= 1'b0;
     end else begin
       live_q <= 1'b1;
-      if (apb_setup) begin
+      if (apb_decode) begin
         hi_write_q    <= setup_write && setup_profile && setup_word[0];
         lo_write_q    <= setup_write && setup_profile && !setup_word[0];
         ctrl_write_q  <= setup_write && (setup_word == RegCtrl);
         step_write_q  <= setup_write && (setup_word == RegStep);
         error_write_q <= setup_write && (setup_word == RegError);
         write_index_q <= setup_index;
-        pslverr_q     <= !setup_mapped;
+        pslverr_q     <= apb_unseen || !setup_mapped;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (apb_setup) prdata_q <= s_apb_pwrite ? '0 : setup_rdata;
+    if (apb_decode) prdata_q <= (apb_setup && !s_apb_pwrite) ? setup_rdata : '0;
   end
 
   assign s_apb_prdata  = prdata_q;

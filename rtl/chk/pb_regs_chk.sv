@@ -21,9 +21,12 @@ module pb_regs_chk
     input logic                  s_apb_pwrite,
     input logic [APB_ADDR_W-1:0] s_apb_paddr,
     input logic [          31:0] s_apb_pwdata,
+    input logic [          31:0] s_apb_prdata,
     input logic                  s_apb_pready,
+    input logic                  s_apb_pslverr,
 
     // Sequencer and lanes
+    input logic                           regs_seq_enable,
     input logic                           regs_seq_ring_clear,
     input logic                           regs_seq_step_wr,
     input logic                           regs_seq_profile_pending,
@@ -31,6 +34,7 @@ module pb_regs_chk
     input logic                           seq_regs_phase_busy,
 
     // Internal state
+    input logic               apb_write,
     input logic               hi_write_q,
     input logic               counter_clear,
     input logic [       31:0] counter_q    [NUM_COUNTERS],
@@ -71,6 +75,51 @@ module pb_regs_chk
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && $past(
       rst_n
   ) && s_apb_psel && s_apb_penable && !s_apb_pready |-> hi_write_q && regs_seq_profile_pending);
+
+  // ==========================================================================
+  // Access after reset
+  // ==========================================================================
+  // The first cycle after reset is the one whose closing edge is the first
+  // to sample rst_n high, so the edge before it sampled rst_n low.
+  logic apb_access;
+  logic apb_done;
+  logic setup_seen_q;
+
+  assign apb_access = s_apb_psel && s_apb_penable;
+  assign apb_done   = apb_access && s_apb_pready;
+
+  // Setup phase sampled out of reset and not yet completed
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) setup_seen_q <= 1'b0;
+    else if (s_apb_psel && !s_apb_penable) setup_seen_q <= 1'b1;
+    else if (apb_done) setup_seen_q <= 1'b0;
+  end
+
+  a_not_ready_first_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(rst_n) |-> !s_apb_pready);
+
+  a_first_setup_seen :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      rst_n
+  ) && s_apb_psel && !s_apb_penable |=> s_apb_pready);
+
+  a_unseen_access_completes :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      rst_n
+  ) && apb_access |=> s_apb_pready);
+
+  a_unseen_access_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    apb_done && !setup_seen_q |-> s_apb_pslverr && s_apb_prdata == '0 && !apb_write);
+
+  a_unseen_access_no_effect :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_done && !setup_seen_q |=>
+      !regs_seq_ring_clear && !regs_seq_step_wr && !regs_seq_profile_pending
+      && $stable(
+      regs_seq_enable
+  ) && $stable(
+      regs_lane_profiles
+  ));
 
   // ==========================================================================
   // Pulses to the sequencer
