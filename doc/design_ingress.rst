@@ -80,8 +80,10 @@ one word in one cycle.
 Flow control
 ------------
 
-``s_axis_evt_tready`` is low only while the event queue is full or ``rst_n`` is
-low. Late and out-of-window events are taken from the port and counted but are
+``s_axis_evt_tready`` is a flop that holds the inverse of the next value of
+the queue's full flag, computed from the same push and pop, so it is low only
+while the event queue is full, in reset and in the first cycle after reset.
+Late and out-of-window events are taken from the port and counted but are
 not queued. While ``seq_ingress_dispatch_en`` is low, events are still accepted
 but the queue head is held.
 
@@ -115,9 +117,11 @@ Reset
 
 Reset empties both queues and the lookup pipeline and clears the lateness
 flag and the table port wait counter. The axon macros keep their contents.
-Because ``rst_n`` is released synchronously, it gates ``s_axis_evt_tready``
-directly, so the port accepts no beat during reset and is ready in the first
-cycle after it.
+Reset also clears the ready flop, which the first clock edge after reset sets,
+so the port accepts no beat in reset or in the first cycle after it and is
+ready from the second. No output or data path of the unit depends on
+``rst_n`` other than through a flop, so the reset needs no timing exception
+here.
 
 Timing
 ------

@@ -19,12 +19,17 @@ takes effect at the end of the access cycle in which PREADY is high, and the
 register shows the new value from the next cycle. Unmapped addresses answer
 with PSLVERR, a read of them returns zero, and a write to them has no effect.
 
-PREADY is a flop that is cleared by reset and set in the first cycle after it.
-It is low in an access phase only for a PROFILE_HI write that arrives while a
-profile commit is pending, and in the first cycle after reset. A transfer whose
-setup phase is in the first cycle after reset completes without a wait state.
-The decoded write target is cleared by reset, so an access phase that belongs
-to a setup phase in reset completes with no effect.
+PREADY is the AND of a flop that reset clears and the first edge after reset
+sets, and the inverse of a PROFILE_HI write waiting on a pending commit. It
+is low in an access phase only for such a write and in the first cycle after
+reset. A transfer whose setup phase is in the first cycle after reset
+completes without a wait state.
+
+An access phase in the first cycle after reset has its setup phase in reset,
+or was waiting when reset arrived, so the block never decoded it. The decode
+flops take such a cycle as a setup of an unmapped address with no write
+target, and the access completes in the second cycle with PSLVERR high, PRDATA
+zero and no effect.
 
 Control and status
 ------------------
@@ -119,9 +124,11 @@ Checker
 -------
 
 ``pb_regs_chk`` checks the APB handshake (setup followed by access, address
-and data held while PREADY is low, PREADY low in reset), that PREADY is low
-only for a PROFILE_HI write during a pending commit or in the first cycle
-after reset, that the ring clear and STEP write outputs are single-cycle
+and data held while PREADY is low, PREADY low in reset and in the first cycle
+after it), that PREADY is low only for a PROFILE_HI write during a pending
+commit or in the first cycle after reset, that an access whose setup it did
+not sample completes in the second cycle with PSLVERR, zero PRDATA and no
+write, that the ring clear and STEP write outputs are single-cycle
 pulses, that a pending commit lands once the phase has ended and that the
 profiles do not change during a phase. Each counter is compared with a shadow
 register that adds every increment, and each error flag is checked to be set

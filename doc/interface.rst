@@ -528,17 +528,19 @@ undefined. N is 0 after reset.
 The first cycle after reset is the cycle that ends with the first rising edge
 of ``clk`` at which ``rst_n`` is high. Each ready of the block
 (``s_axis_evt_tready``, ``s_axi_awready``, ``s_axi_wready``, ``s_axi_arready``
-and ``s_apb_pready``) is driven by a flop that is low in reset and is set by
-that edge, so every ready is low in the first cycle after reset and can be
-high from the second. A transfer offered in the first cycle after reset waits
-for its ready and then completes normally. An APB setup phase in the first
-cycle after reset is seen by the block, and its access phase completes in the
-second cycle. No output of the block is a function of ``rst_n`` other than
-through a flop.
+and ``s_apb_pready``) is driven from flops that are low in reset and can first
+be set by that edge, so every ready is low in the first cycle after reset and
+can be high from the second. A transfer offered in the first cycle after reset
+waits for its ready and then completes normally. An APB setup phase in the
+first cycle after reset is seen by the block, and its access phase completes
+in the second cycle. No output of the block is a function of ``rst_n`` other
+than through a flop.
 
-An APB access phase whose setup phase the block did not see, because the
-setup phase fell in reset, completes with PSLVERR high and PRDATA zero and has
-no effect.
+An APB access phase in the first cycle after reset belongs to a setup phase
+that the block did not see, because the setup phase fell in reset or because
+the access was still waiting for PREADY when reset arrived. Such an access
+completes in the second cycle with PSLVERR high and PRDATA zero and has no
+effect.
 
 After reset the block zeroes the whole ring, which takes 128 cycles
 (STATUS.SWEEP_BUSY). Events are accepted into the ingress queue during the
@@ -672,7 +674,8 @@ Access
 
 The APB port is an APB3 slave with a 12-bit byte address and 32-bit data.
 Address bits [1:0] are ignored. Transfers complete with no wait state, except
-a profile write that must wait for a pending profile write (section 8.4).
+a profile write that must wait for a pending profile write (section 8.4) and
+an access phase in the first cycle after reset (section 6).
 Unmapped addresses answer with PSLVERR, and then a read returns zero and a
 write has no effect. Writes to read-only registers are ignored without an
 error. Reserved bits read as zero.
@@ -845,8 +848,9 @@ The error cases and their outcomes are listed below.
      - DECERR
    * - APB access to an unmapped address
      - PSLVERR, write ignored, read returns zero
-   * - APB access phase whose setup phase fell in reset
-     - PSLVERR, write ignored, read returns zero
+   * - APB access phase in the first cycle after reset, whose setup phase
+       fell in reset or which was waiting when reset arrived
+     - PSLVERR in the second cycle, write ignored, read returns zero
 
 Performance
 ===========
