@@ -80,6 +80,31 @@ module pb_ring_bank
   assign bank_seq_sweep_busy = sweep_run;
 
   // ==========================================================================
+  // Ring read request
+  // ==========================================================================
+  // The table port's request is taken into a skid buffer at the boundary, so
+  // its grant comes from a flop and the issue decision sees only bank flops.
+  logic                          read_ready;
+  logic                          read_valid;
+  logic                          read_issue;
+  logic [SLOT_W+RING_WORD_W-1:0] read_addr;
+
+  pb_skid #(
+      .WIDTH(SLOT_W + RING_WORD_W)
+  ) u_read_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (tport_ring_req),
+      .in_ready (read_ready),
+      .in_data  (tport_ring_addr),
+      .out_valid(read_valid),
+      .out_ready(read_issue),
+      .out_data (read_addr)
+  );
+
+  assign ring_tport_gnt = tport_ring_req && read_ready;
+
+  // ==========================================================================
   // Issue
   // ==========================================================================
   logic                           issue_rmw_valid_s0;
@@ -104,9 +129,9 @@ module pb_ring_bank
       .seq_bank_phase_start   (seq_bank_phase_start),
       .seq_bank_step_inc      (seq_bank_step_inc),
       .sweep_block            (sweep_block),
-      .tport_ring_req         (tport_ring_req),
-      .tport_ring_addr        (tport_ring_addr),
-      .ring_tport_gnt         (ring_tport_gnt),
+      .read_valid             (read_valid),
+      .read_addr              (read_addr),
+      .read_issue             (read_issue),
       .issue_rmw_valid_s0     (issue_rmw_valid_s0),
       .issue_rmw_write_s0     (issue_rmw_write_s0),
       .issue_rmw_macro_s0     (issue_rmw_macro_s0),

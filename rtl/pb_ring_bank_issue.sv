@@ -24,10 +24,10 @@ module pb_ring_bank_issue
     // Sweep running, armed or starting
     input logic sweep_block,
 
-    // Ring reads
-    input  logic              tport_ring_req,
-    input  logic [ADDR_W-1:0] tport_ring_addr,
-    output logic              ring_tport_gnt,
+    // Registered ring read
+    input  logic              read_valid,
+    input  logic [ADDR_W-1:0] read_addr,
+    output logic              read_issue,
 
     // Accumulate lane issue
     output logic                           issue_rmw_valid_s0,
@@ -163,30 +163,30 @@ module pb_ring_bank_issue
   logic                   read_grant;
   logic                   acc_issue;
 
-  assign read_slot = tport_ring_addr[ADDR_W-1:RING_WORD_W];
-  assign read_word = tport_ring_addr[RING_WORD_W-1:0];
+  assign read_slot = read_addr[ADDR_W-1:RING_WORD_W];
+  assign read_word = read_addr[RING_WORD_W-1:0];
   assign read_clear_now = clear_issue && (read_slot == seq_bank_step);
   assign read_clear_next = clear_next && (read_slot == seq_bank_step);
 
   // A held read takes the issue slot in its eighth cycle, or in its seventh
-  // when a Clear of its slot would take the eighth.
+  // when a Clear of its slot would take the eighth. The read is a bank
+  // register, so the decision has no input from the table port.
   assign read_urgent = (read_wait_q == ReadWaitLast)
       || ((read_wait_q == ReadWaitLast - 1'b1) && read_clear_next);
 
-  assign read_grant = tport_ring_req && !sweep_block && !read_clear_now
-      && (read_urgent || !head_ready);
+  assign read_grant = read_valid && !sweep_block && !read_clear_now && (read_urgent || !head_ready);
   assign acc_issue = head_ready && !sweep_block && !read_grant;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_wait_q <= '0;
     end else begin
-      if (!tport_ring_req || read_grant) read_wait_q <= '0;
+      if (!read_valid || read_grant) read_wait_q <= '0;
       else if (read_wait_q != ReadWaitLast) read_wait_q <= read_wait_q + 1'b1;
     end
   end
 
-  assign ring_tport_gnt = read_grant;
+  assign read_issue = read_grant;
 
   // ==========================================================================
   // Issue

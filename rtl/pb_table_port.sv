@@ -96,13 +96,16 @@ module pb_table_port
   localparam int unsigned ReturnDepth = 2 * RobDepth;
 
   // ==========================================================================
-  // Port enable
+  // Port ready
   // ==========================================================================
-  // The readies are gated by rst_n itself, so that nothing is taken in reset
-  // and a transfer offered in the first cycle after reset is taken at once.
-  logic port_en;
+  // Low in reset and set by the first clock edge after it, so no ready is a
+  // function of rst_n and every ready is low in the first cycle after reset.
+  logic port_ready_q;
 
-  assign port_en = rst_n;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) port_ready_q <= 1'b0;
+    else port_ready_q <= 1'b1;
+  end
 
   // ==========================================================================
   // Write path
@@ -139,7 +142,7 @@ module pb_table_port
   ) u_aw_dec (
       .clk            (clk),
       .rst_n          (rst_n),
-      .port_en        (port_en),
+      .port_ready     (port_ready_q),
       .axi_valid      (s_axi_awvalid),
       .axi_ready      (s_axi_awready),
       .axi_id         (s_axi_awid),
@@ -167,7 +170,7 @@ module pb_table_port
   ) u_wr (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .port_en             (port_en),
+      .port_ready          (port_ready_q),
       .seq_tport_phase_busy(seq_tport_phase_busy),
       .dec_beat_valid      (aw_beat_valid),
       .dec_beat_ready      (aw_beat_ready),
@@ -239,7 +242,7 @@ module pb_table_port
   ) u_ar_dec (
       .clk            (clk),
       .rst_n          (rst_n),
-      .port_en        (port_en),
+      .port_ready     (port_ready_q),
       .axi_valid      (s_axi_arvalid),
       .axi_ready      (s_axi_arready),
       .axi_id         (s_axi_arid),

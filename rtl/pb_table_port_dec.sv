@@ -11,7 +11,7 @@ module pb_table_port_dec
 ) (
     input logic clk,
     input logic rst_n,
-    input logic port_en,
+    input logic port_ready,
 
     // Address channel (AW or AR)
     input  logic                  axi_valid,
@@ -73,7 +73,7 @@ module pb_table_port_dec
   logic      skid_ready;
 
   // The skid is ready while empty, also in reset, so the port is gated
-  assign axi_ready = skid_ready && port_en;
+  assign axi_ready = skid_ready && port_ready;
 
   assign cmd_in = '{
           id: axi_id,
@@ -88,7 +88,7 @@ module pb_table_port_dec
   ) u_cmd_skid (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (axi_valid && port_en),
+      .in_valid (axi_valid && port_ready),
       .in_ready (skid_ready),
       .in_data  (cmd_in),
       .out_valid(cmd_valid),

@@ -11,7 +11,7 @@ module pb_table_port_wr
 ) (
     input logic clk,
     input logic rst_n,
-    input logic port_en,
+    input logic port_ready,
     input logic seq_tport_phase_busy,
 
     // Decoded write beats
@@ -140,14 +140,14 @@ module pb_table_port_wr
   logic   w_skid_ready;
 
   assign w_in         = '{data: s_axi_wdata, strb: s_axi_wstrb};
-  assign s_axi_wready = w_skid_ready && port_en;
+  assign s_axi_wready = w_skid_ready && port_ready;
 
   pb_skid #(
       .WIDTH($bits(wbeat_t))
   ) u_w_skid (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (s_axi_wvalid && port_en),
+      .in_valid (s_axi_wvalid && port_ready),
       .in_ready (w_skid_ready),
       .in_data  (w_in),
       .out_valid(w_valid),

@@ -142,6 +142,65 @@ module pb_core_chk
     !rst_n ##1 !rst_n |-> !s_axis_evt_tready && !s_axi_awready && !s_axi_wready && !s_axi_arready
         && !s_apb_pready && !m_axis_spk_tvalid && !s_axi_bvalid && !s_axi_rvalid && !step_done);
 
+  // Every ready of the table port is a flop that is low in the first cycle
+  // after reset.
+  logic after_reset_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) after_reset_q <= 1'b1;
+    else after_reset_q <= 1'b0;
+  end
+
+  a_axi_not_ready_first_cycle :
+  assert property (@(posedge clk)
+    rst_n && after_reset_q |-> !s_axi_awready && !s_axi_wready && !s_axi_arready);
+
+  // ==========================================================================
+  // Ring read latency
+  // ==========================================================================
+  // A one-beat ring read whose address is taken while no other read is open
+  // has its data by the specification's bound, while RREADY stays high and no
+  // sweep runs. AR in cycle 0 gives RVALID by cycle RingReadLimit.
+  localparam int unsigned RingReadLimit = 17;
+  localparam int unsigned AgeW = $clog2(RingReadLimit + 1);
+  localparam int unsigned OpenW = 16;
+
+  logic             ar_fire;
+  logic             r_last_fire;
+  logic             ring_read_start;
+  logic             ring_read_quiet;
+  logic [OpenW-1:0] reads_open_q;
+  logic             ring_read_q;
+  logic [ AgeW-1:0] ring_read_age_q;
+
+  assign ar_fire = pb_core.s_axi_arvalid && s_axi_arready;
+  assign r_last_fire = s_axi_rvalid && pb_core.s_axi_rready && pb_core.s_axi_rlast;
+  assign ring_read_start = ar_fire && (reads_open_q == '0) && (pb_core.s_axi_arlen == 8'd0)
+      && (pb_core.s_axi_araddr[19:16] == 4'h2);
+  assign ring_read_quiet = pb_core.s_axi_rready && (pb_core.bank_seq_sweep_busy == '0)
+      && !pb_core.seq_sweep_start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads_open_q    <= '0;
+      ring_read_q     <= 1'b0;
+      ring_read_age_q <= '0;
+    end else begin
+      reads_open_q <= reads_open_q + OpenW'(ar_fire) - OpenW'(r_last_fire);
+      if (ring_read_start) begin
+        ring_read_q     <= 1'b1;
+        ring_read_age_q <= AgeW'(1);
+      end else if (ring_read_q) begin
+        if (r_last_fire || !ring_read_quiet) ring_read_q <= 1'b0;
+        if (ring_read_age_q != AgeW'(RingReadLimit)) ring_read_age_q <= ring_read_age_q + 1'b1;
+      end
+    end
+  end
+
+  a_ring_read_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ring_read_q && ring_read_quiet && (ring_read_age_q == AgeW'(RingReadLimit)) |-> s_axi_rvalid);
+
   // ==========================================================================
   // Formal properties
   // ==========================================================================

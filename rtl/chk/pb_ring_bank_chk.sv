@@ -126,12 +126,18 @@ module pb_ring_bank_chk
     pop_result[pop_lane*CHARGE_W+:CHARGE_W] = charge;
   end
 
-  // Ring read granted in this cycle
-  logic [     SLOT_W-1:0] read_slot;
-  logic [RING_WORD_W-1:0] read_word;
+  // Ring read issued in this cycle, from the bank's own request register
+  logic                          read_held;
+  logic                          read_issue;
+  logic [SLOT_W+RING_WORD_W-1:0] read_addr;
+  logic [            SLOT_W-1:0] read_slot;
+  logic [       RING_WORD_W-1:0] read_word;
 
-  assign read_slot = tport_ring_addr[SLOT_W+RING_WORD_W-1:RING_WORD_W];
-  assign read_word = tport_ring_addr[RING_WORD_W-1:0];
+  assign read_held  = pb_ring_bank.read_valid;
+  assign read_issue = pb_ring_bank.read_issue;
+  assign read_addr  = pb_ring_bank.read_addr;
+  assign read_slot  = read_addr[SLOT_W+RING_WORD_W-1:RING_WORD_W];
+  assign read_word  = read_addr[RING_WORD_W-1:0];
 
   always_ff @(posedge clk) begin
     if (bank_seq_sweep_busy && !busy_q) begin
@@ -178,7 +184,7 @@ module pb_ring_bank_chk
       busy_q          <= bank_seq_sweep_busy;
       acc_valid_q[0]  <= bank_router_pop != '0;
       clr_valid_q[0]  <= clear_now;
-      read_valid_q[0] <= ring_tport_gnt;
+      read_valid_q[0] <= read_issue;
       for (int k = 1; k < WriteLatency; k++) begin
         acc_valid_q[k]  <= acc_valid_q[k-1];
         clr_valid_q[k]  <= clr_valid_q[k-1];
@@ -327,7 +333,7 @@ module pb_ring_bank_chk
 
   a_sweep_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sweep_block |-> (bank_router_pop == '0) && !ring_tport_gnt && !clear_now);
+    sweep_block |-> (bank_router_pop == '0) && !read_issue && !clear_now);
 
   a_busy_blocks :
   assert property (@(posedge clk) disable iff (!rst_n) bank_seq_sweep_busy |-> sweep_block);
@@ -343,26 +349,36 @@ module pb_ring_bank_chk
   // ==========================================================================
   // Ring reads
   // ==========================================================================
+  // The port grant takes the request into the register, and the read then
+  // waits there for its issue cycle.
   logic [$clog2(GrantLimit)-1:0] read_wait_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) read_wait_q <= '0;
-    else if (!tport_ring_req || ring_tport_gnt || sweep_block) read_wait_q <= '0;
+    else if (!read_held || read_issue || sweep_block) read_wait_q <= '0;
     else read_wait_q <= read_wait_q + 1'b1;
   end
 
   a_grant_needs_request :
   assert property (@(posedge clk) disable iff (!rst_n) ring_tport_gnt |-> tport_ring_req);
 
-  a_grant_within_eight :
+  a_issue_needs_read :
+  assert property (@(posedge clk) disable iff (!rst_n) read_issue |-> read_held);
+
+  a_issue_within_eight :
   assert property (@(posedge clk) disable iff (!rst_n)
-    tport_ring_req && !sweep_block && (read_wait_q == '1) |-> ring_tport_gnt);
+    read_held && !sweep_block && (read_wait_q == '1) |-> read_issue);
 
   a_request_held :
   assert property (@(posedge clk) disable iff (!rst_n)
     tport_ring_req && !ring_tport_gnt |=> tport_ring_req && $stable(
       tport_ring_addr
   ));
+
+  // A request that found the register full is taken once it has room
+  a_grant_when_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tport_ring_req && !ring_tport_gnt |-> pb_ring_bank.u_read_skid.spare_valid_q);
 
   a_read_valid :
   assert property (@(posedge clk) disable iff (!rst_n) ring_tport_rvalid == read_valid_q[Due]);

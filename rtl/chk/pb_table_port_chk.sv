@@ -157,6 +157,18 @@ module pb_table_port_chk
   assert property (@(posedge clk)
     !rst_n ##1 !rst_n |-> !s_axi_awready && !s_axi_wready && !s_axi_arready && !s_axi_bvalid && !s_axi_rvalid);
 
+  // The readies come from a flop set by the first edge after reset
+  logic after_reset_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) after_reset_q <= 1'b1;
+    else after_reset_q <= 1'b0;
+  end
+
+  a_not_ready_first_cycle :
+  assert property (@(posedge clk)
+    rst_n && after_reset_q |-> !s_axi_awready && !s_axi_wready && !s_axi_arready);
+
   // ==========================================================================
   // Write response
   // ==========================================================================
