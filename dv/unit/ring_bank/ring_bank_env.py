@@ -133,6 +133,7 @@ class ReadRequest:
         self.exact = exact
         self.first_cycle = None
         self.limit_start = None
+        self.head_cycle = None
         self.busy_seen = False
 
 
@@ -168,6 +169,7 @@ class RingBankBench:
         self.increment_cycle = None
         self.read_queue = collections.deque()
         self.read_active = None
+        self.reads_held = collections.deque()
         self.reads_granted = collections.deque()
         self.read_rate = 0.0
         self.current_pushed = False
@@ -346,6 +348,7 @@ class RingBankBench:
         busy = self._read(dut.bank_seq_sweep_busy, "bank_seq_sweep_busy")
         lane_valid = self._read(dut.bank_lane_charge_valid, "bank_lane_charge_valid")
         grant = self._read(dut.ring_tport_gnt, "ring_tport_gnt")
+        issue = self._read(dut.read_issue, "read_issue")
         read_valid = self._read(dut.ring_tport_rvalid, "ring_tport_rvalid")
 
         # sequencer pulses of this cycle
@@ -380,7 +383,8 @@ class RingBankBench:
         self._check_pop(pop)
         self._check_retire(retire)
         self._check_lane(lane_valid)
-        self._check_grant(grant, busy, pop)
+        self._check_issue(issue, busy, pop)
+        self._check_grant(grant, busy)
         self._check_read_data(read_valid)
         for hook in list(self.hooks):
             hook(self)
@@ -554,30 +558,51 @@ class RingBankBench:
         self.walk_words += 1
         self.stats["charge_words"] += 1
 
-    def _check_grant(self, grant, busy, pop):
+    def _check_grant(self, grant, busy):
+        # The port grant takes a request into the bank's two-entry read
+        # register, which frees a place within GRANT_LIMIT cycles.
         cycle = self.cycle
         request = self.read_active
         if grant and request is None:
             self.fail("grant without a request")
         if request is None:
             return
+        if busy or self.sweeping:
+            request.limit_start = cycle + 1
+        if not grant:
+            if cycle - request.limit_start + 1 >= GRANT_LIMIT + 1:
+                self.fail(f"ring read held {cycle - request.first_cycle + 1} cycles without a grant")
+            return
+        request.limit_start = cycle + 1
+        request.head_cycle = cycle + 1
+        request.busy_seen = False
+        self.reads_held.append(request)
+        self.read_active = None
+
+    def _check_issue(self, issue, busy, pop):
+        cycle = self.cycle
+        if issue and not self.reads_held:
+            self.fail("ring read issued without a granted request")
+        if not self.reads_held:
+            return
+        request = self.reads_held[0]
         # A read that meets a sweep waits for its end, then the limit applies.
         if busy or self.sweeping:
             request.busy_seen = True
             request.limit_start = cycle + 1
-        if not grant:
+        if not issue:
             if cycle - request.limit_start + 1 >= GRANT_LIMIT:
-                self.fail(f"ring read held {cycle - request.first_cycle + 1} cycles without a grant")
+                self.fail(f"ring read held {cycle - request.first_cycle + 1} cycles without an issue")
             return
         if self.sweeping:
-            self.fail("ring read granted during the sweep")
+            self.fail("ring read issued during the sweep")
 
         # Reads rank below accumulates, so a read takes an issue cycle from
         # a waiting accumulate only when its guarantee runs out.
-        held = cycle - request.first_cycle + 1
+        held = cycle - request.head_cycle + 1
         if self.head_count and not self.accumulate_blocked and held < GRANT_LIMIT - 1:
-            self.fail(f"ring read granted over a waiting accumulate in cycle {held} of its request")
-        wait = cycle - request.first_cycle
+            self.fail(f"ring read issued over a waiting accumulate in cycle {held} at the head")
+        wait = cycle - request.limit_start
         if not request.busy_seen:
             cover_grant_wait("immediate" if wait == 0 else "deferred")
             self.max_grant_wait = max(self.max_grant_wait, wait)
@@ -589,8 +614,10 @@ class RingBankBench:
             cover_read("accumulating")
         else:
             cover_read("idle")
-        self.reads_granted.append(request)
-        self.read_active = None
+        self.reads_granted.append(self.reads_held.popleft())
+        if self.reads_held:
+            self.reads_held[0].limit_start = cycle + 1
+            self.reads_held[0].head_cycle = cycle + 1
 
     def _check_read_data(self, read_valid):
         if not read_valid:
@@ -682,7 +709,7 @@ class RingBankBench:
         return not self.source and not self.queue and self.popped == self.retired
 
     def reads_done(self):
-        return self.read_active is None and not self.read_queue and not self.reads_granted
+        return self.read_active is None and not self.read_queue and not self.reads_held and not self.reads_granted
 
     # ========================================================================
     # Sequencer stub
