@@ -193,7 +193,8 @@ Each memory owner offers the table port one request interface. A request
 ``X_tport_gnt`` is high in the same cycle. Read data returns on
 ``X_tport_rvalid`` and ``X_tport_rdata`` in grant order. Writes are always of
 whole memory words, so the table port performs read-merge-write. The owner
-grants a held request within eight cycles.
+grants a held request within eight cycles. A ring bank grants as soon as its
+read buffer has room and then issues the read within eight cycles.
 
 .. list-table::
    :header-rows: 1

@@ -10,7 +10,7 @@ the table port. After reset and on command it zeroes the whole ring. The unit
 is split into the issue stage with the Clear walk and the read arbiter
 (``pb_ring_bank_issue``), the read-modify-write pipeline with its forwarding
 network (``pb_ring_bank_rmw``) and the top (``pb_ring_bank``), which holds the
-macros, the sweep and the steering of the macro ports.
+ring read buffer, the macros, the sweep and the steering of the macro ports.
 
 Storage
 -------
@@ -62,7 +62,7 @@ Accumulates and ring reads share the other issue slot.
      - Router head, 1 to 4 entries
      - One clamped change to one neuron in a slot or the stage
    * - Ring read
-     - Table port
+     - Table port, through the read buffer
      - Reads one slot word for ``ring_tport_rdata``
 
 Pipeline
@@ -190,15 +190,24 @@ written.
 Ring reads
 ----------
 
-A ring read request (``tport_ring_req`` with ``{slot, word}``) is granted in
-the same cycle when the accumulate lane has nothing to issue or must wait for
-a Clear, and no Clear of the read's slot issues in that cycle. A request that
-has waited seven cycles takes the issue slot from the accumulate lane in its
-eighth cycle, or in its seventh when a Clear of its slot is due in the eighth.
-A held request is therefore granted within eight cycles, and a stream of reads
-takes at most one issue cycle in eight from accumulation. The read returns the
-forwarded word four cycles after its grant, in grant order. A request waits
-for the end of a sweep and is then granted at once.
+A ring read request (``tport_ring_req`` with ``{slot, word}``) is taken into
+a two-entry skid buffer (``pb_skid``) at the edge of the bank.
+``ring_tport_gnt`` is the request while the buffer has room, which is a flop,
+so the grant never waits for the accumulate lane and the issue decision sees
+only bank registers. Without the buffer, the table port's issue queue drove
+the accumulate decision and through it the router's head registers in one
+cycle. A read that meets a full buffer waits at the port until the oldest read
+issues.
+
+The oldest buffered read is issued in a cycle in which the accumulate lane has
+nothing to issue or must wait for a Clear, and no Clear of the read's slot
+issues in that cycle. A read that has waited seven cycles at the head of the
+buffer takes the issue slot from the accumulate lane in its eighth cycle, or
+in its seventh when a Clear of its slot is due in the eighth. A buffered read
+is therefore issued within eight cycles of reaching the head, and a stream of
+reads takes at most one issue cycle in eight from accumulation. The read
+returns the forwarded word four cycles after its issue, in grant order. A read
+in the buffer waits for the end of a sweep and is then issued at once.
 
 Sweep
 -----
@@ -206,10 +215,11 @@ Sweep
 Reset arms a sweep, which starts in the first cycle after reset. A sweep also
 starts in the cycle after ``seq_bank_sweep_start``. ``bank_seq_sweep_busy`` is
 high for the 128 cycles in which word ``k`` of all 17 macros is written with
-zero. Nothing is popped or granted from the reset or the start pulse to the
+zero. Nothing is popped or issued from the reset or the start pulse to the
 end of the sweep. The sequencer starts a sweep only with the datapath empty,
-so no accumulate or Clear is in flight, and a ring read granted before the
-start pulse reads its macro before the first sweep write.
+so no accumulate or Clear is in flight. A ring read issued before the start
+pulse reads its macro before the first sweep write, and one still in the read
+buffer is issued after the sweep.
 
 Port timing
 -----------
@@ -229,9 +239,10 @@ The timing seen at the ports of the bank is listed below.
    * - ``bank_lane_charge_valid``
      - Three cycles after the Clear issue, in cycle ``P + 4 + 4w``
    * - ``ring_tport_gnt``
-     - Same cycle as the request, within eight cycles of its first cycle
+     - Same cycle as the request while the read buffer has room
    * - ``ring_tport_rvalid``
-     - Four cycles after the grant
+     - Four cycles after the issue, 5 to 12 cycles after a grant into an
+       empty buffer
    * - ``bank_seq_sweep_busy``
      - From the cycle after the reset or the start pulse, for 128 cycles
 
@@ -273,7 +284,7 @@ shadow, which checks forwarding, combining and the stage rule without
 reference to the pipeline. The checker also asserts the pop limit and the
 group rule, retirement four cycles after the pop, the Clear cadence, that no
 accumulate uses the macro of a Clear issued in the same cycle, that the slot
-word of a Clear has no write in flight, the grant limit and order of ring
+word of a Clear has no write in flight, the issue limit and order of ring
 reads, the sweep length and exclusion, the increment of N after the last
 Clear has written, and that no macro sees a read and a write of one word in
 the same cycle.

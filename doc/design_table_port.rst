@@ -19,8 +19,8 @@ The unit is split into the files listed below.
    * - Module
      - Contents
    * - ``pb_table_port``
-     - Port enable after reset, the two engines, four owner arbiters, grant
-       and return steering
+     - Port ready flop, the two engines, four owner arbiters, grant and
+       return steering
    * - ``pb_table_port_dec``
      - Address channel skid buffer, burst generator and beat decode (one
        instance for AW, one for AR)
@@ -162,7 +162,10 @@ Each owner (axon, synapse, neuron state and ring) has one arbiter. When both
 engines ask, the engine that was not served last wins. The choice is locked
 from the first cycle of a request until all of its lanes are granted, so the
 owner sees the request, address and data held as its interface requires. The
-ring arbiter has no write side.
+ring arbiter has no write side. Each bank grants a ring request whenever its
+two-entry read buffer has room, so the grant never depends on the bank's
+accumulate lane, and the read then waits in the bank for up to eight cycles
+before its macro read.
 
 An owner returns read data in grant order on each of its ports (one port per
 lane or bank for the neuron state and the ring). Each port therefore has a
@@ -198,12 +201,15 @@ Reset
 -----
 
 Every flop of the control path is reset. The skid buffers of the address and
-write data channels are ready while empty, and their ready outputs are gated
-with ``rst_n`` itself. AWREADY, WREADY and ARREADY are therefore low during
-reset and high in the first cycle after it, and BVALID and RVALID come from
-reset flops. A burst in progress when reset arrives is lost. A beat offered in
-the first cycle after reset is taken at that edge, once, and answered as in
-any other cycle.
+write data channels are ready while empty, also in reset, so their ready
+outputs and input valids are gated with the port ready flop
+(``port_ready_q``). That flop is cleared by reset and set by the first clock
+edge after it. AWREADY, WREADY and ARREADY are therefore low during reset and
+in the first cycle after it, and can be high from the second. BVALID and
+RVALID come from reset flops, so no output of the port depends on ``rst_n``
+other than through a flop. A burst in progress when reset arrives is lost. A
+beat offered in the first cycle after reset waits for its ready and is then
+taken once and answered as in any other cycle.
 
 Timing
 ------
