@@ -10,7 +10,7 @@ depth 13
 abc bmc3
 
 [script]
-read_slang -D PB_SMALL -D PB_MACROS --top accumulate_harness pb_pkg.sv fakeregfile_128x64.sv pb_ram_1r1w_128x64.sv pb_bank_router.sv pb_ring_bank_issue.sv pb_ring_bank_rmw.sv pb_ring_bank.sv accumulate_harness.sv
+read_slang -D PB_SMALL -D PB_MACROS --top accumulate_harness pb_pkg.sv fakeregfile_128x64.sv pb_ram_1r1w_128x64.sv pb_skid.sv pb_bank_router.sv pb_ring_bank_issue.sv pb_ring_bank_rmw.sv pb_ring_bank.sv accumulate_harness.sv
 prep -top accumulate_harness
 setundef -undriven -anyseq
 techmap
@@ -20,6 +20,7 @@ opt -fast -keepdc
 [files]
 ../rtl/pb_pkg.sv
 ../rtl/common/pb_ram_1r1w_128x64.sv
+../rtl/common/pb_skid.sv
 ../rtl/pb_bank_router.sv
 ../rtl/pb_ring_bank_issue.sv
 ../rtl/pb_ring_bank_rmw.sv
