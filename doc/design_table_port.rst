@@ -221,11 +221,14 @@ few gate levels after the owner's own grant logic. The return data path from
 a macro output to the reorder buffer is a 4-to-1 sub-lane multiplexer and an
 OR, and the R register is fed by an 8-to-1 multiplexer of 64 bits.
 
-In full-design synthesis the latest path of the port leaves the block. It
-starts at the read pointer of the read issue queue, whose head drives the ring
-owner request. The bank weighs that request against its accumulate issue, and
-the router shifts its queue heads by the bank's pop count. At the slow corner
-this path had about 50 ps of slack.
+The ring owner request ends in the read buffer of each bank, and the ring
+grant comes from that buffer's room. No path from the port's registers
+therefore passes through a bank's issue decision into the router, and no path
+from the router or the sequencer passes through a bank into the port. In
+full-design synthesis at the slow corner (``make synth``), the latest path
+that starts in the port leaves it for the ingress event queue with about
+850 ps of slack, and the latest path inside the port, from the write burst
+address to its beat counter, has about 490 ps.
 
 Checker
 -------
