@@ -194,10 +194,10 @@ A ring read request (``tport_ring_req`` with ``{slot, word}``) is taken into
 a two-entry skid buffer (``pb_skid``) at the edge of the bank.
 ``ring_tport_gnt`` is the request while the buffer has room, which is a flop,
 so the grant never waits for the accumulate lane and the issue decision sees
-only bank registers. Without the buffer, the table port's issue queue drove
-the accumulate decision and through it the router's head registers in one
-cycle. A read that meets a full buffer waits at the port until the oldest read
-issues.
+only bank registers. This keeps the table port's issue queue out of the
+accumulate decision, which drives the router's head registers, and keeps the
+router's heads out of the table port's grant logic. A read that meets a full
+buffer waits at the port until the oldest read issues.
 
 The oldest buffered read is issued in a cycle in which the accumulate lane has
 nothing to issue or must wait for a Clear, and no Clear of the read's slot

@@ -661,12 +661,12 @@ resource are as follows.
    * - Ring read during a sweep
      - Waits for the end of the sweep and returns zero.
 
-A ring read waits at most eight cycles in each bank for an access. If the AR
-handshake of a one-beat ring read burst is in cycle 0 and no other read burst
-is outstanding, RVALID of its data is high in cycle 17 at the latest, provided
-RREADY is high and no sweep runs until then. Later beats of a burst and reads
-behind other reads can take longer, within the eight-cycle guarantee of each
-access.
+Each bank serves the ring reads waiting for it in order and gives the oldest
+an access within eight cycles. If the AR handshake of a one-beat ring read
+burst is in cycle 0 and no other read burst is outstanding, RVALID of its data
+is high in cycle 17 at the latest, provided RREADY is high and no sweep runs
+until then. Later beats of a burst and reads behind other reads can take
+longer, within the eight-cycle guarantee of each access.
 
 To load tables with defined results, software writes them while no event that
 uses them is in flight.
