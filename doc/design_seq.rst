@@ -11,8 +11,8 @@ Step state machine
 ------------------
 
 A step passes through the states listed below. The outputs come from
-registers, except that ``seq_step`` passes a STEP write through in the cycle of
-its pulse and the sweep and dispatch levels are simple gates on registers.
+registers, except the sweep and dispatch levels, which are simple gates on
+registers.
 
 .. list-table::
    :header-rows: 1
@@ -103,15 +103,23 @@ Step number
 N increments at the end of the cycle in which the last lane reports, and
 ``seq_step_inc`` and ``seq_step_change`` are high in the first cycle that shows
 the new value. The banks return their clear pointers on ``seq_step_inc``. A
-STEP write is taken only in IDLE. The written value is passed straight to
-``seq_step`` in the cycle of ``regs_seq_step_wr``, together with
-``seq_step_change``, and is held in the N register from the next cycle. An
-event accepted in the first cycle after the APB write has completed is
-therefore classified against the new N, as the specification requires. The
-change is raised even when the value is unchanged, so the ingress forgets that
-it has seen an event tagged N. A STEP write in any other state is
-ignored and pulses ``seq_regs_step_wr_err``. A request in the same cycle as a
-STEP write waits one cycle, so the drain always uses the new N.
+STEP write is taken only in IDLE. The written value is loaded into the N
+register at the end of the cycle of ``regs_seq_step_wr``, and
+``seq_step_change`` is high in the next cycle, the second after the APB access
+phase. The ingress, the banks, the egress and the registers all see the new N
+in that cycle, and an event accepted in the cycle of the pulse is classified
+against the old N. The value is not passed on in the pulse cycle, because that
+would make a path from the register file through the sequencer into the
+ingress, the banks and the egress. A STEP read set up in the pulse cycle takes
+the written value from the register file (section 10.2).
+
+The change is raised even when the value is unchanged, so the ingress forgets
+that it has seen an event tagged N. A STEP write in any other state is ignored
+and pulses ``seq_regs_step_wr_err``. A request in the same cycle as a STEP
+write waits one cycle, so the drain always uses the new N. An event accepted in
+the pulse cycle is counted in the epoch of its tag like any other, and the
+drain flag is already low then, because it is only ever high from a drain to
+the end of that phase.
 
 Barrier handshake errors
 ------------------------

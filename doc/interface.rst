@@ -803,10 +803,13 @@ completes. The counters are 32 bits wide and wrap. Each counts every event, incl
 several in one cycle. Error flags are sticky until cleared by writing one.
 
 A STEP write while a step is in progress is ignored and sets
-ERROR.STEP_WRITE. Otherwise N takes the written value at once. The ring is not
-changed, so slot ``s`` then holds charge for the step in the new window that
-is equal to ``s`` modulo 16, and charge held aside for step N+16 stays held
-aside for the new N+16.
+ERROR.STEP_WRITE. Otherwise N takes the written value in the second cycle
+after the access phase of the write. If the access phase is in cycle 0, an
+event accepted in cycle 1 is classified against the old N, and an event
+accepted in cycle 2 or later against the new N. A read of STEP after the write
+returns the written value. The ring is not changed, so slot ``s`` then holds
+charge for the step in the new window that is equal to ``s`` modulo 16, and
+charge held aside for step N+16 stays held aside for the new N+16.
 
 Profile writes
 --------------

@@ -90,7 +90,9 @@ that every outcome the model gives is the only one the specification allows.
   event tagged N-1 is late. The phase lasts at least 512 cycles, far longer
   than the few cycles the event needs to be accepted.
 * STEP, CTRL and profile writes are made while no event is in flight, except
-  where a test writes during a step on purpose.
+  where a test writes during a step on purpose or offers events across a
+  STEP write. The testbench applies a STEP write to the model in the cycle in
+  which the specification says N takes the written value.
 * A read of STATUS, ERROR or a counter starts at least eight cycles after
   the last register write, the latency the specification gives for the
   effect of a write.

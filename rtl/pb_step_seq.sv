@@ -327,7 +327,7 @@ module pb_step_seq
       step_inc_q    <= 1'b0;
       step_wr_err_q <= 1'b0;
     end else begin
-      step_change_q <= phase_leave;
+      step_change_q <= phase_leave || step_wr_ok;
       step_inc_q    <= phase_leave;
       step_wr_err_q <= regs_seq_step_wr && !step_wr_ok;
       if (phase_leave) begin
@@ -349,10 +349,10 @@ module pb_step_seq
     end
   end
 
-  // A STEP write shows on seq_step in the cycle of its pulse, so an event that
-  // follows the APB write at once is classified against the new N.
-  assign seq_step               = step_wr_ok ? regs_seq_step_wdata : step_q;
-  assign seq_step_change        = step_change_q || step_wr_ok;
+  // A STEP write reaches every consumer from the N register one cycle after its
+  // pulse, so no path runs from the register file through here to another unit.
+  assign seq_step               = step_q;
+  assign seq_step_change        = step_change_q;
   assign seq_step_inc           = step_inc_q;
   assign seq_ingress_drain_done = drain_done_q;
   assign seq_regs_step_wr_err   = step_wr_err_q;

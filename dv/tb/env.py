@@ -408,6 +408,11 @@ class PbEnv:
 
     async def write_step(self, value, stepping=False):
         await self.write_reg("STEP", value)
+        # N moves in the second cycle after the access phase. The monitor has
+        # classified the beats of the first cycle by the falling edge after it.
+        await RisingEdge(self.dut.clk)
+        await RisingEdge(self.dut.clk)
+        await FallingEdge(self.dut.clk)
         self.model.write_step(value, stepping)
         if stepping:
             cover_error("step_write_while_stepping")

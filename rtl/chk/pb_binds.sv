@@ -278,6 +278,7 @@ bind pb_step_seq pb_step_seq_chk u_pb_step_seq_chk (
     .regs_seq_enable         (regs_seq_enable),
     .regs_seq_ring_clear     (regs_seq_ring_clear),
     .regs_seq_step_wr        (regs_seq_step_wr),
+    .regs_seq_step_wdata     (regs_seq_step_wdata),
     .regs_seq_profile_pending(regs_seq_profile_pending),
     .seq_regs_phase_busy     (seq_regs_phase_busy),
     .seq_regs_stepping       (seq_regs_stepping),

@@ -23,16 +23,17 @@ module pb_step_seq_chk
     input logic                 seq_sweep_start,
     input logic [NUM_BANKS-1:0] lane_seq_done,
 
-    input logic regs_seq_enable,
-    input logic regs_seq_ring_clear,
-    input logic regs_seq_step_wr,
-    input logic regs_seq_profile_pending,
-    input logic seq_regs_phase_busy,
-    input logic seq_regs_stepping,
-    input logic seq_regs_sweep_busy,
-    input logic seq_regs_ring_clear_err,
-    input logic seq_regs_step_wr_err,
-    input logic seq_regs_step_req_err,
+    input logic              regs_seq_enable,
+    input logic              regs_seq_ring_clear,
+    input logic              regs_seq_step_wr,
+    input logic [STEP_W-1:0] regs_seq_step_wdata,
+    input logic              regs_seq_profile_pending,
+    input logic              seq_regs_phase_busy,
+    input logic              seq_regs_stepping,
+    input logic              seq_regs_sweep_busy,
+    input logic              seq_regs_ring_clear_err,
+    input logic              seq_regs_step_wr_err,
+    input logic              seq_regs_step_req_err,
 
     input logic [INFLIGHT_W-1:0] inflight_q    [2],
     input logic [INFLIGHT_W-1:0] inflight_add  [2],
@@ -162,7 +163,14 @@ module pb_step_seq_chk
 
   a_step_write_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-    regs_seq_step_wr && !seq_regs_stepping |-> seq_step_change ##1 !seq_regs_step_wr_err);
+    regs_seq_step_wr && !seq_regs_stepping |=> seq_step_change && seq_step == $past(
+      regs_seq_step_wdata
+  ) && !seq_regs_step_wr_err);
+
+  a_step_change_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_step_change |-> $past(
+      (seq_regs_phase_busy && lane_seq_done == '1) || (regs_seq_step_wr && !seq_regs_stepping)
+  ));
 
   a_ring_clear_answered :
   assert property (@(posedge clk) disable iff (!rst_n)
