@@ -115,6 +115,10 @@ The properties are listed below.
        is in flight.
    * - ``a_drained_while_flagged``
      - From the drain until N changes, the previous epoch stays empty.
+   * - ``a_step_write_lands``, ``a_step_moves_on_change``
+     - A STEP write taken in IDLE shows on ``seq_step`` in the next cycle,
+       with ``seq_step_change`` high, and ``seq_step`` changes in no cycle in
+       which ``seq_step_change`` is low.
    * - ``a_done_after_lanes_and_egress``
      - ``step_done`` rises only after every lane and the egress have
        reported done since the phase start.

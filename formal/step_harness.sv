@@ -215,6 +215,34 @@ module step_harness
       || queued_q[previous_epoch] + pending_q[previous_epoch] == '0);
 
   // ==========================================================================
+  // Step number
+  // ==========================================================================
+  // A taken STEP write reaches N one cycle after its pulse, with the change
+  // flag, and N moves only while that flag is high
+  logic              step_taken_q;
+  logic [STEP_W-1:0] step_written_q;
+  logic [STEP_W-1:0] step_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_taken_q   <= 1'b0;
+      step_written_q <= '0;
+      step_seen_q    <= '0;
+    end else begin
+      step_taken_q   <= regs_seq_step_wr && !seq_regs_stepping;
+      step_written_q <= regs_seq_step_wdata;
+      step_seen_q    <= seq_step;
+    end
+  end
+
+  a_step_write_lands :
+  assert property (@(posedge clk) !rst_n || !step_taken_q
+      || (seq_step_change && seq_step == step_written_q));
+
+  a_step_moves_on_change :
+  assert property (@(posedge clk) !rst_n || seq_step_change || seq_step == step_seen_q);
+
+  // ==========================================================================
   // Done after lanes and egress
   // ==========================================================================
   logic [NUM_BANKS-1:0] lanes_seen_q;
