@@ -248,6 +248,12 @@ phase updates every neuron, and run the barrier model. They are listed below.
        APB read and write.
      - step_req_early_drop, step_req_while_done, step_write_while_stepping,
        profile_commit_pending, apb_unmapped
+   * - ``step_write_boundary``
+     - Events on axons 0 and 1, one a cycle, alternating between tags N and
+       N+5 while STEP is written to N+5. Each beat is accepted in one window
+       and out of the other, and beats must fall in the first and the second
+       cycle after the access phase.
+     -
    * - ``step_case_s1_ahead_then_late``
      - Step protocol model case S-1: an event tagged N, then one tagged N-1,
        which is late.

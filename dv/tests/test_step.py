@@ -406,6 +406,34 @@ async def step_protocol_and_step_writes(dut):
 
 
 # ============================================================================
+# Events on both sides of a STEP write
+# ============================================================================
+@cocotb.test()
+async def step_write_boundary(dut):
+    env = PbEnv(dut)
+    await start_with_neurons(env, {p: TRANSPARENT for p in range(16)}, {n: (0, 0, 0) for n in ALL})
+    await env.load_lists({0: (60, [(5, 1, 3)]), 1: (70, [(6, 2, -2)])})
+    old_step = 0x0300
+    new_step = old_step + 5
+    await env.write_step(old_step)
+
+    # Beats alternate between the two tags, one a cycle, through the write.
+    # Each tag is out of the other window, so every outcome shows which N
+    # classified it.
+    env.send_events([(index % 2, new_step if index % 2 else old_step) for index in range(24)])
+    await wait_cycles(env, 6)
+    await env.write_step(new_step)
+    access = env.last_write_cycle
+    await env.wait_events_sent()
+    await env.check_all(neurons=[], ring_neurons=range(8))
+
+    # The monitor stamps a beat with the cycle count at the edge after it
+    stamps = {cycle - access - 1 for cycle, _, _, _ in env.accepted}
+    env.check({1, 2} <= stamps, f"no beat in cycle 1 or 2 after the STEP write, beats in {sorted(stamps)}")
+    await env.finish()
+
+
+# ============================================================================
 # Counterexamples of the step protocol model
 # ============================================================================
 @cocotb.test()
