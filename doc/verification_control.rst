@@ -100,7 +100,8 @@ Suite ``top_regs`` runs the tests below, with a random start state.
        counters change, PHASE_CYCLES, STEP, ERROR and the profiles keep their
        values, and counting goes on from zero.
    * - ``test_step_write``
-     - STEP writes while idle move the event window. A write while a
+     - STEP writes while idle move the event window, and a STEP read in the
+       transfer right after a write returns the written value. A write while a
        request waits for ENABLE is taken, and the step then runs with the new
        N (spike beats carry 0xFFFF and N wraps to 0). A write in a phase is
        refused.

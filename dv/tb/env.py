@@ -407,15 +407,29 @@ class PbEnv:
         await self.write_ctrl(on)
 
     async def write_step(self, value, stepping=False):
+        applied = cocotb.start_soon(self._second_cycle_after_step_write())
         await self.write_reg("STEP", value)
-        # N moves in the second cycle after the access phase. The monitor has
-        # classified the beats of the first cycle by the falling edge after it.
-        await RisingEdge(self.dut.clk)
-        await RisingEdge(self.dut.clk)
-        await FallingEdge(self.dut.clk)
+        await applied
         self.model.write_step(value, stepping)
         if stepping:
             cover_error("step_write_while_stepping")
+
+    async def _second_cycle_after_step_write(self):
+        # N moves in the second cycle after the access phase. The monitor has
+        # classified the beats of the first cycle by the falling edge after it.
+        dut = self.dut
+        step_word = self.regs.offset("STEP") >> 2
+        while True:
+            await RisingEdge(dut.clk)
+            try:
+                access = int(dut.s_apb_psel.value) and int(dut.s_apb_penable.value) and int(dut.s_apb_pready.value)
+                access = access and int(dut.s_apb_pwrite.value) and (int(dut.s_apb_paddr.value) >> 2) == step_word
+            except ValueError:
+                access = False
+            if access:
+                break
+        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
 
     async def clear_errors(self, mask=0x3F):
         """W1C of ERROR, mask given in the specification's bit order."""

@@ -25,7 +25,7 @@ from dv.tb.stimulus import SynapseSpace, hot_entries, random_entries, striped_en
 
 
 # Reads of STEP wait this long after a write, except in test_step_write,
-# which checks that N takes the written value at once.
+# which reads STEP in the transfer right after the write.
 STEP_SETTLE = 2
 
 
@@ -432,9 +432,16 @@ async def test_step_write(dut):
     await env.load_neurons({neuron: (0, 0, 1) for neuron in rng.sample(range(pm.NUM_NEURONS), 40)})
     await env.load_lists({0: (900, random_entries(rng, 10, delays=(1, 2, 16)))})
 
-    # While idle the window moves at once
+    # While idle the window moves, and a read in the next transfer returns
+    # the written value
     await env.write_step(0x1234)
     await env.check_reg("STEP")
+    await env.apb.write(env.regs.offset("STEP"), 0x2345)
+    written = env.apb.last.end_cycle
+    seen = await env.apb.read(env.regs.offset("STEP"))
+    env.check(env.apb.last.setup_cycle == written + 1, "STEP read did not follow the write at once")
+    env.check(seen == 0x2345, f"STEP reads {seen:#x} right after a write of 0x2345")
+    await env.write_step(0x1234)
     env.send_events([(0, 0x1233), (0, 0x1234), (0, 0x1235), (0, 0x1232)])
     await env.barrier.step()
     await env.check_model_registers()
