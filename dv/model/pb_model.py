@@ -461,10 +461,15 @@ class PbModel:
             return True
         return REG_PROFILE_BASE <= offset < REG_PROFILE_BASE + 8 * NUM_PROFILES
 
-    def read_register(self, offset):
+    def apb_error(self, offset, setup_seen=True):
+        """PSLVERR of an APB access. An access phase whose setup phase fell
+        in reset answers an error and has no effect."""
+        return not setup_seen or not self.register_mapped(offset)
+
+    def read_register(self, offset, setup_seen=True):
         """Expected read value, or None where it depends on timing."""
         offset &= 0xFFC
-        if not self.register_mapped(offset):
+        if self.apb_error(offset, setup_seen):
             return 0
         if offset == REG_ID:
             return ID_VALUE

@@ -395,6 +395,16 @@ def test_register_map():
         assert model.register_mapped(offset)
 
 
+def test_apb_setup_in_reset():
+    model = PbModel()
+    assert not model.apb_error(pm.REG_ID)
+    assert model.apb_error(0x03C)
+    for offset in (pm.REG_ID, pm.REG_STATUS, pm.REG_STEP, pm.REG_PROFILE_BASE + 4):
+        assert model.apb_error(offset, setup_seen=False)
+        assert model.read_register(offset, setup_seen=False) == 0
+    assert model.read_register(pm.REG_ID) == pm.ID_VALUE
+
+
 def test_reset_keeps_tables():
     model = PbModel()
     model.set_list(1, 0, [(1, 1, 1)])

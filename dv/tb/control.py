@@ -78,10 +78,6 @@ class ControlEnv(PbEnv):
         self.candidates = None
         self.choices = []
 
-        # The reset suite offers a transfer on every port in the first cycle
-        # after reset, which covers the monitor's check of the ready levels
-        self.check_ready_after_reset = False
-
     # ========================================================================
     # APB timing
     # ========================================================================

@@ -119,6 +119,12 @@ RESET_POINTS = (
     "first_cycle_apb_read",
     "first_cycle_apb_write",
     "first_cycle_step_req",
+    "first_cycle_offer_through_reset",
+    "first_cycle_offer_at_release",
+    "apb_write_setup_in_reset",
+    "apb_read_setup_in_reset",
+    "apb_access_phase_in_reset",
+    "apb_access_after_cut",
 )
 
 SUITE_POINTS = {

@@ -56,7 +56,10 @@ QUIET_IN_RESET = (
     "s_axi_rvalid",
     "step_done",
 )
-READY_AFTER_RESET = ("s_axis_evt_tready", "s_axi_awready", "s_axi_wready")
+
+# Readies that are low in the first cycle after reset, since each is a flop
+# that the first edge out of reset sets
+READY_FLOPS = ("s_axis_evt_tready", "s_axi_awready", "s_axi_wready", "s_axi_arready", "s_apb_pready")
 
 
 def pauses(rng, probability, longest=8):
@@ -81,7 +84,6 @@ class PbEnv:
         self.cycle = 0
         self.in_reset = True
         self.first_cycle_after_reset = False
-        self.check_ready_after_reset = False
         self.failures = []
 
         # Scoreboard state
@@ -212,10 +214,10 @@ class PbEnv:
                         self.fail(f"{name} is {getattr(dut, name).value} during reset")
                 continue
 
-            if self.first_cycle_after_reset and self.check_ready_after_reset:
-                for name in READY_AFTER_RESET:
-                    if str(getattr(dut, name).value) != "1":
-                        self.fail(f"{name} not ready in the first cycle after reset")
+            if self.first_cycle_after_reset:
+                for name in READY_FLOPS:
+                    if str(getattr(dut, name).value) != "0":
+                        self.fail(f"{name} is {getattr(dut, name).value} in the first cycle after reset")
             self.first_cycle_after_reset = False
 
             if int(dut.m_axis_spk_tvalid.value) and int(dut.m_axis_spk_tready.value):

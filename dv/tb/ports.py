@@ -76,6 +76,11 @@ class ApbPort:
 
     async def access(self, write, address, data=0):
         async with self.lock:
+
+            # The block does not see a setup phase in reset
+            while level(self.dut.rst_n) != 1:
+                await RisingEdge(self.dut.rst_n)
+
             self.setup(write, address, data)
             await RisingEdge(self.dut.clk)
             setup_cycle = now_cycle()

@@ -278,12 +278,11 @@ async def accum_case_r5_spacing(dut):
 
 
 # ============================================================================
-# Every port ready in the first cycle after reset
+# Readies in the first cycle after reset
 # ============================================================================
 @cocotb.test()
 async def accum_ready_after_reset(dut):
     env = PbEnv(dut)
-    env.check_ready_after_reset = True
     await env.start()
     await env.load_lists({0: (8, [(1, 1, 1)] * 40)})
     env.send_events([(0, 0)] * 30)
