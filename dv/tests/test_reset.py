@@ -102,20 +102,24 @@ async def normal_step(env, lists):
 # ============================================================================
 class FirstCycle:
     """Offers an event beat, an AXI4 write and read, an APB access and
-    step_req through a reset, and checks that each is taken in the first
-    cycle after it. apb is "status" (read), "profile" (write of
-    PROFILE_HI[15]) or "enable" (write of CTRL.ENABLE)."""
+    step_req in the first cycle after a reset, and checks that each waits
+    for its ready and then completes. apb is "status" (read), "profile"
+    (write of PROFILE_HI[15]) or "enable" (write of CTRL.ENABLE). With
+    through set, the offers are made in reset and held through the release,
+    otherwise they start at the release."""
 
-    def __init__(self, env, lists, apb="status"):
+    def __init__(self, env, lists, apb="status", through=True):
         rng = env.random
         self.env = env
         self.apb = apb
+        self.through = through
         self.axon = rng.choice([axon for axon in lists if axon != LONG_LIST])
         self.spare = rng.choice(SPARE_AXONS)
         self.spare_word = pm.pack_axon(rng.randrange(65536), rng.randrange(4096))
         self.read_axon = rng.choice(list(lists))
         self.profile_high = rng.getrandbits(13)
         self.responses = []
+        self.waits = {}
 
     def offer(self):
         env, dut, port = self.env, self.env.dut, self.env.raw_axi
@@ -136,31 +140,49 @@ class FirstCycle:
             env.apb.setup(True, env.regs.offset("CTRL"), env.mask("CTRL", "ENABLE"))
         env.raise_request()
 
+    async def _hold(self, name, valid, ready, limit=200):
+        """Keep valid high until an edge samples ready high, and record the
+        cycles waited from the first edge after the release."""
+        dut = self.env.dut
+        for waited in range(limit):
+            await RisingEdge(dut.clk)
+            if level(ready) == 1:
+                valid.value = 0
+                self.waits[name] = waited
+                return
+        valid.value = 0
+        self.env.fail(f"{ready._name} not high within {limit} cycles of the reset")
+
     async def reset(self, delay=0):
         """Reset between two edges, with the offers made delay cycles into
-        it. Returns the cycle of the release."""
+        it or at the release. Returns the cycle of the release."""
         env, dut = self.env, self.env.dut
         env.events.clear()
         env.events.assert_reset(True)
         env.raw_axi.own()
         reset = cocotb.start_soon(env.reset(cycles=env.random.randint(2 + delay, 6), wait_sweep=False))
         await FallingEdge(dut.rst_n)
-        for _ in range(delay):
-            await RisingEdge(dut.clk)
-        self.offer()
+        if self.through:
+            for _ in range(delay):
+                await RisingEdge(dut.clk)
+            self.offer()
         await reset
+        if not self.through:
+            self.offer()
         release = now_cycle()
         self.watcher = cocotb.start_soon(self._watch())
 
-        # First cycle after reset
+        # Every ready is low at the first edge, which the monitor checks
+        holds = [
+            cocotb.start_soon(self._hold("event", dut.s_axis_evt_tvalid, dut.s_axis_evt_tready)),
+            cocotb.start_soon(self._hold("aw", dut.s_axi_awvalid, dut.s_axi_awready)),
+            cocotb.start_soon(self._hold("w", dut.s_axi_wvalid, dut.s_axi_wready)),
+            cocotb.start_soon(self._hold("ar", dut.s_axi_arvalid, dut.s_axi_arready)),
+        ]
+
+        # The setup phase is seen at the first edge and the access completes
+        # at the second
         await RisingEdge(dut.clk)
-        for name in ("s_axis_evt_tready", "s_axi_awready", "s_axi_wready", "s_axi_arready"):
-            value = level(getattr(dut, name))
-            env.check(value == 1, f"{name} is {value} in the first cycle after reset")
-        dut.s_axis_evt_tvalid.value = 0
-        dut.s_axi_awvalid.value = 0
-        dut.s_axi_wvalid.value = 0
-        dut.s_axi_arvalid.value = 0
         dut.s_apb_penable.value = 1
         await RisingEdge(dut.clk)
         ready, data, error = level(dut.s_apb_pready), level(dut.s_apb_prdata), level(dut.s_apb_pslverr)
@@ -172,11 +194,17 @@ class FirstCycle:
             env.model.write_profile_hi(15, self.profile_high)
         else:
             env.model.write_ctrl(pm.CTRL_ENABLE)
+
+        for hold in holds:
+            await hold
+        env.log.info("cycles waited after the reset edge: %s", self.waits)
+        env.check(0 not in self.waits.values(), f"transfer taken at the first edge after reset: {self.waits}")
         env.model.axon[self.spare] = self.spare_word
         env.events.assert_reset(False)
         for name in ("event", "axi_write", "axi_read", "step_req"):
             cover_reset(f"first_cycle_{name}")
         cover_reset("first_cycle_apb_read" if self.apb == "status" else "first_cycle_apb_write")
+        cover_reset("first_cycle_offer_through_reset" if self.through else "first_cycle_offer_at_release")
         return release
 
     async def _watch(self, limit=300, quiet=16):
@@ -221,11 +249,14 @@ class FirstCycle:
         await env.check_slots_kept("axon", [self.spare])
 
 
-async def reset_with_offers(env, lists, apb="status", delay=0):
+async def reset_with_offers(env, lists, apb="status", delay=0, through=None):
     """The reset itself, then the first-cycle checks, the sweep with no step
     in it, and the registers unless ENABLE was set in the first cycle. Tables
-    are left to the caller."""
-    first = FirstCycle(env, lists, apb)
+    are left to the caller. The offers start in reset or at the release,
+    drawn at random unless through is given."""
+    if through is None:
+        through = env.random.random() < 0.5
+    first = FirstCycle(env, lists, apb, through)
     release = await first.reset(delay)
     cover_traffic("reset_mid_traffic")
     await env.sweep_length(release, forbid=env.mask("STATUS", "STEPPING"))
@@ -404,7 +435,7 @@ async def test_reset_in_apb_access(dut):
             if phase == "apb_access":
                 await RisingEdge(dut.clk)
                 dut.s_apb_penable.value = 1
-            await reset_with_offers(env, lists, apb="profile" if write else "status", delay=1)
+            await reset_with_offers(env, lists, apb="profile" if write else "status", delay=1, through=True)
             cover_reset(phase)
 
             # Dropping a request that was never acted on is a protocol error
@@ -415,6 +446,98 @@ async def test_reset_in_apb_access(dut):
     env.raise_request()
     await normal_step(env, lists)
     await env.finish()
+
+
+async def cut_access(env, write, address, value, cycles, setup_edge):
+    """An APB access whose setup phase is sampled at edge setup_edge of a
+    reset of cycles edges, with PSEL and PENABLE then held high until
+    PREADY. Returns the release cycle, the edges from the release to the
+    end of the access, PRDATA and PSLVERR."""
+    dut = env.dut
+    env.apb.idle()
+    reset = cocotb.start_soon(env.reset(cycles=cycles, wait_sweep=False))
+    await FallingEdge(dut.rst_n)
+    for _ in range(setup_edge - 1):
+        await RisingEdge(dut.clk)
+    env.apb.setup(write, address, value)
+    await RisingEdge(dut.clk)
+    dut.s_apb_penable.value = 1
+    await reset
+    release = now_cycle()
+    for edges in range(1, 40):
+        await RisingEdge(dut.clk)
+        if level(dut.s_apb_pready) == 1:
+            return release, edges, level(dut.s_apb_prdata), level(dut.s_apb_pslverr)
+    env.apb.idle()
+    return release, None, None, None
+
+
+async def apb_held_across_reset(dut, write):
+    """Each target with its setup phase in the last reset cycle and earlier
+    in the reset. The access must end at the second edge after the release
+    with PSLVERR and no effect, and a read set up right after it must be
+    normal."""
+    env = ControlEnv(dut)
+    rng = env.random
+    lists = await prepare(env)
+    profile = rng.randrange(pm.NUM_PROFILES)
+    if write:
+        targets = [
+            ("STEP", env.regs.offset("STEP"), pm.REG_STEP, rng.randrange(1, 0x10000)),
+            ("CTRL", env.regs.offset("CTRL"), pm.REG_CTRL, env.mask("CTRL", "ENABLE")),
+            (f"PROFILE_HI[{profile}]", env.regs.profile_hi_offsets[profile],
+             pm.REG_PROFILE_BASE + 8 * profile + 4, rng.randrange(1, 0x2000)),
+        ]
+    else:
+        targets = [
+            ("ID", env.regs.offset("ID"), pm.REG_ID, 0),
+            ("STATUS", env.regs.offset("STATUS"), pm.REG_STATUS, 0),
+        ]
+    kind = "write" if write else "read"
+
+    for name, address, spec_offset, value in targets:
+        for early in (False, True):
+            cycles = rng.randint(3, 6)
+            setup_edge = rng.randint(1, cycles - 1) if early else cycles
+            release, edges, data, error = await cut_access(env, write, address, value, cycles, setup_edge)
+            note = f"{kind} of {name} set up at reset edge {setup_edge} of {cycles}"
+            env.check(edges == 2, f"{note}: ended {edges} edges after the release, expected 2")
+            expected = int(env.model.apb_error(spec_offset, setup_seen=False))
+            env.check(error == expected, f"{note}: PSLVERR {error}, model {expected}")
+            if not write:
+                expected = env.model.read_register(spec_offset, setup_seen=False)
+                env.check(data == expected, f"{note}: PRDATA {data}, model {expected:#x}")
+            cover_reset(f"apb_{kind}_setup_in_reset")
+            if early:
+                cover_reset("apb_access_phase_in_reset")
+
+            # A read set up in the cycle after the cut access ends
+            access = await env.apb.access(False, address)
+            expected = pm.STATUS_SWEEP_BUSY if name == "STATUS" else env.model.read_register(spec_offset)
+            env.check(access.error == 0, f"read of {name} after the {note}: PSLVERR {access.error}")
+            env.check(access.data == expected, f"read of {name} after the {note}: {access.data}, model {expected:#x}")
+            cover_reset("apb_access_after_cut")
+
+            await env.write_step(rng.randrange(0x10000))
+            await env.check_reg("STEP")
+            await env.sweep_length(release, forbid=env.mask("STATUS", "STEPPING"))
+            await env.check_reset_state(status=False)
+
+    await env.write_step(0)
+    await tables_kept(env, lists)
+    env.raise_request()
+    await normal_step(env, lists)
+    await env.finish()
+
+
+@cocotb.test()
+async def test_reset_apb_write_held(dut):
+    await apb_held_across_reset(dut, write=True)
+
+
+@cocotb.test()
+async def test_reset_apb_read_held(dut):
+    await apb_held_across_reset(dut, write=False)
 
 
 # ============================================================================
@@ -498,7 +621,7 @@ async def test_reset_egress_backpressured(dut):
     await wait_cycles(env, rng.randint(5, 700))
 
     # With tready high from the first cycle, no spike beat may follow
-    first = FirstCycle(env, lists)
+    first = FirstCycle(env, lists, through=env.random.random() < 0.5)
     release = await first.reset()
     env.spikes.pause = False
     cover_reset("egress_backpressure")
@@ -519,12 +642,15 @@ async def test_reset_egress_backpressured(dut):
 async def test_first_cycle_after_reset(dut):
     env = ControlEnv(dut)
     lists = await prepare(env)
-    await reset_with_offers(env, lists, apb="status")
+    await reset_with_offers(env, lists, apb="status", through=True)
+    await normal_step(env, lists)
+    await reset_with_offers(env, lists, apb="profile", through=False)
+    await tables_kept(env, lists)
     await normal_step(env, lists)
 
     # With ENABLE set in the first cycle, the waiting request runs on the reset
     # profiles once the sweep has ended
-    await reset_with_offers(env, lists, apb="enable")
+    await reset_with_offers(env, lists, apb="enable", through=False)
     await env.finish_request()
     await env.check_all(neurons=ALL, ring_neurons=range(RING_WINDOW))
     await env.finish()
