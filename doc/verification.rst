@@ -46,9 +46,8 @@ the run, so a failing run repeats exactly.
 
 A port monitor samples every rising edge of ``clk``. It records each accepted
 event beat and each accepted spike beat, and the rising edge of
-``step_done``. While ``rst_n`` is low it checks that no port is ready or valid.
-Where a test asks for it, the monitor also checks that the event, AW and W
-channels are ready in the first cycle after reset.
+``step_done``. While ``rst_n`` is low it checks that no port is ready or valid,
+and in the first cycle after reset that every ready is low.
 
 Register offsets and fields, and the bases of the AXI4 regions, are read
 from ``include/pb_regs.h`` by parsing its ``#define`` lines. The testbench
@@ -177,8 +176,8 @@ are listed below.
        at their reset values, then events on the swept ring.
      - reset_mid_traffic
    * - ``accum_ready_after_reset``
-     - The event, AW and W channels are checked ready in the first cycle
-       after a reset at power-up and after one in mid-traffic.
+     - Every ready is checked low in the first cycle after a reset at
+       power-up and after one in mid-traffic.
      -
    * - ``accum_case_r5_spacing``
      - Two contributions to one ring word separated by 0 to 7 operations of
@@ -422,8 +421,8 @@ below. Seeds 2 and 3 were also run in the simulator with the same outcome.
      - 40 s
 
 ``accum_ready_after_reset`` found AW, W and AR ready low in the first cycle
-after reset. The design now gates the table port readies with the reset, and
-the specification lists the event, AW and W channels as ready in that cycle.
+after reset. The specification now requires every ready to be low in that
+cycle, and the test checks that rule.
 
 The measured figures of seed 1 are listed below. The ranges over seeds 1 to
 3 are given where they differ.

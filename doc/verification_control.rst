@@ -31,7 +31,8 @@ below.
      - Replaces the cocotbext-apb host with the same read and write calls.
        Records the wait states of every access. Every access other than a
        PROFILE_HI write must complete without a wait state. PSLVERR is
-       checked against the expectation of each access.
+       checked against the expectation of each access. An access asked for
+       in reset starts its setup phase in the first cycle after it.
    * - Raw AXI4 host
      - Builds bursts that the cocotbext master refuses (reserved burst type,
        malformed WRAP, sizes above the bus) and bursts cut by a reset. It
@@ -141,7 +142,18 @@ suite ``top_reset_x`` runs them again from unknown values. Each test loads
 all neuron states, four profiles and 25 lists, asserts ``rst_n`` between two
 clock edges at the point given, checks the outcome of section 1.2, and then
 runs a normal step checked against the model. The port monitor checks that
-every ready and valid output of the block is low in every reset cycle.
+every ready and valid output of the block is low in every reset cycle, and
+that every ready is low in the first cycle after reset.
+
+Every test offers an event beat, an AXI4 write of a spare axon, an AXI4 read,
+an APB access and ``step_req`` in the first cycle after its reset. The offers
+are made in reset and held through the release, or made at the release,
+chosen at random except where given below. Each stream and AXI4 valid is held
+until an edge samples its ready high, which must not be the first edge after
+the release. The APB setup phase is sampled at that first edge and its access
+phase must complete at the second edge without PSLVERR. The event, the
+written axon, the read data and the APB access are then checked against the
+model.
 
 .. list-table::
    :header-rows: 1
@@ -162,7 +174,19 @@ every ready and valid output of the block is low in every reset cycle.
        response may follow the reset.
    * - ``test_reset_in_apb_access``
      - In the setup cycle and in the access cycle of writes to STEP, CTRL
-       and PROFILE_HI and of a read, with the access held through the reset
+       and PROFILE_HI and of a read, with the access held for one reset
+       cycle and the offers of the first cycle made in reset
+   * - ``test_reset_apb_write_held``
+     - A write of STEP, CTRL.ENABLE and PROFILE_HI whose setup phase is
+       sampled in the last reset cycle, and again earlier in the reset, with
+       PSEL and PENABLE held high after the release. It must end at the
+       second edge after the release with PSLVERR, and a read of the
+       register set up in the next cycle must complete normally with the
+       model's value. A STEP write and read, and every register and profile
+       after the sweep, must then match the model.
+   * - ``test_reset_apb_read_held``
+     - The same with reads of ID and STATUS, which must return zero with
+       PSLVERR.
    * - ``test_reset_step_request``, ``test_reset_step_drain``,
        ``test_reset_step_done_high``, ``test_reset_step_req_dropped``
      - One cycle after ``step_req`` rises, during a drain, while
@@ -171,10 +195,10 @@ every ready and valid output of the block is low in every reset cycle.
      - With every neuron firing and ``m_axis_spk_tready`` low. No spike beat
        may follow the reset.
    * - ``test_first_cycle_after_reset``
-     - An event beat, an AXI4 write and read, an APB read (then, after a
-       second reset, an APB write of ENABLE) and ``step_req`` offered
-       through the reset. Each must be taken in the first cycle after it,
-       and the request must wait for the end of the sweep.
+     - Three resets with no traffic: offers held through the reset with an
+       APB read of STATUS, then offers made at the release with an APB write
+       of PROFILE_HI[15] and with an APB write of ENABLE. The request must
+       wait for the end of the sweep.
 
 Error tests
 ===========
@@ -258,7 +282,10 @@ never hit.
        CNT_RETIRED rising by more than one and more than three per cycle
    * - ``control.reset``
      - ``top_reset``
-     - Each reset point of section 3 and each port in the first cycle
+     - Each reset point of section 3, each port in the first cycle with the
+       offers made in reset and at the release, an APB read and write whose
+       setup phase fell in reset, one whose access phase also began in
+       reset, and a normal access after such a cut one
    * - ``control.error``
      - ``top_errors``
      - Each case of section 4, with each unmapped AXI4 range and each
@@ -331,10 +358,11 @@ files, with the reason.
      - 0
      - 4 minutes
 
-The AXI4 readies were at first low in the first cycle after reset, against
-the interface specification's section on reset, and every reset test failed
-on that alone. The table port now gates its readies with the reset itself,
-and every reset test passes.
+The specification's section on reset now requires every ready to be low in
+the first cycle after reset and an APB access set up in reset to answer
+PSLVERR. Against the design before that change, every reset test failed on
+the event, AW, W and AR readies high in the first cycle, and the held APB
+accesses completed without PSLVERR.
 
 The measured sweep showed SWEEP_BUSY from the 4th to the 130th cycle after
 the reset release or the ring clear write, and PHASE_CYCLES read 522 with
