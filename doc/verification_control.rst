@@ -153,7 +153,8 @@ until an edge samples its ready high, which must not be the first edge after
 the release. The APB setup phase is sampled at that first edge and its access
 phase must complete at the second edge without PSLVERR. The event, the
 written axon, the read data and the APB access are then checked against the
-model.
+model. Unless the APB access writes ENABLE, the AXI4 read goes to the ring
+in half of the resets, and must then wait for the sweep and return zero.
 
 .. list-table::
    :header-rows: 1
@@ -178,8 +179,9 @@ model.
        cycle and the offers of the first cycle made in reset
    * - ``test_reset_apb_write_held``
      - A write of STEP, CTRL.ENABLE and PROFILE_HI whose setup phase is
-       sampled in the last reset cycle, and again earlier in the reset, with
-       PSEL and PENABLE held high after the release. It must end at the
+       sampled at the one edge of a one-cycle reset, in the last cycle of a
+       longer reset, and earlier in it, with PSEL and PENABLE held high
+       after the release. It must end at the
        second edge after the release with PSLVERR, and a read of the
        register set up in the next cycle must complete normally with the
        model's value. A STEP write and read, and every register and profile
@@ -283,7 +285,8 @@ never hit.
    * - ``control.reset``
      - ``top_reset``
      - Each reset point of section 3, each port in the first cycle with the
-       offers made in reset and at the release, an APB read and write whose
+       offers made in reset and at the release, a ring read in the first
+       cycle, an APB read and write whose
        setup phase fell in reset, one whose access phase also began in
        reset, and a normal access after such a cut one
    * - ``control.error``

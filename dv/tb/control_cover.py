@@ -116,6 +116,7 @@ RESET_POINTS = (
     "first_cycle_event",
     "first_cycle_axi_write",
     "first_cycle_axi_read",
+    "first_cycle_ring_read",
     "first_cycle_apb_read",
     "first_cycle_apb_write",
     "first_cycle_step_req",

@@ -106,7 +106,9 @@ class FirstCycle:
     for its ready and then completes. apb is "status" (read), "profile"
     (write of PROFILE_HI[15]) or "enable" (write of CTRL.ENABLE). With
     through set, the offers are made in reset and held through the release,
-    otherwise they start at the release."""
+    otherwise they start at the release. Unless ENABLE is written, the AXI4
+    read goes to the ring at random, where it must wait for the sweep and
+    return zero."""
 
     def __init__(self, env, lists, apb="status", through=True):
         rng = env.random
@@ -117,6 +119,8 @@ class FirstCycle:
         self.spare = rng.choice(SPARE_AXONS)
         self.spare_word = pm.pack_axon(rng.randrange(65536), rng.randrange(4096))
         self.read_axon = rng.choice(list(lists))
+        self.ring_slot = rng.randrange(pm.NUM_SLOTS) if apb != "enable" and rng.random() < 0.5 else None
+        self.ring_neuron = rng.randrange(pm.NUM_NEURONS)
         self.profile_high = rng.getrandbits(13)
         self.responses = []
         self.waits = {}
@@ -129,7 +133,10 @@ class FirstCycle:
         odd = self.spare & 1
         port.drive_aw(env.regs.table_bases["AXON"] + 4 * (self.spare & ~1), 1)
         port.drive_w(self.spare_word << 32 if odd else self.spare_word, 0xF0 if odd else 0x0F)
-        port.drive_ar(env.regs.table_bases["AXON"] + 4 * self.read_axon, 1, size=2)
+        if self.ring_slot is None:
+            port.drive_ar(env.regs.table_bases["AXON"] + 4 * self.read_axon, 1, size=2)
+        else:
+            port.drive_ar(self.ring_address(), 1, size=1)
         dut.s_axi_bready.value = 1
         dut.s_axi_rready.value = 1
         if self.apb == "status":
@@ -139,6 +146,9 @@ class FirstCycle:
         else:
             env.apb.setup(True, env.regs.offset("CTRL"), env.mask("CTRL", "ENABLE"))
         env.raise_request()
+
+    def ring_address(self):
+        return self.env.regs.table_bases["RING"] + 2 * (pm.NUM_NEURONS * self.ring_slot + self.ring_neuron)
 
     async def _hold(self, name, valid, ready, limit=200):
         """Keep valid high until an edge samples ready high, and record the
@@ -203,6 +213,8 @@ class FirstCycle:
         env.events.assert_reset(False)
         for name in ("event", "axi_write", "axi_read", "step_req"):
             cover_reset(f"first_cycle_{name}")
+        if self.ring_slot is not None:
+            cover_reset("first_cycle_ring_read")
         cover_reset("first_cycle_apb_read" if self.apb == "status" else "first_cycle_apb_write")
         cover_reset("first_cycle_offer_through_reset" if self.through else "first_cycle_offer_at_release")
         return release
@@ -221,7 +233,11 @@ class FirstCycle:
             if level(dut.s_axi_rvalid) == 1 and level(dut.s_axi_rready) == 1:
                 bits = str(dut.s_axi_rdata.value)
                 beat = ReadBeat(None, level(dut.s_axi_rresp), level(dut.s_axi_rlast), level(dut.s_axi_rid), bits)
-                self.responses.append(("r", beat.field(32 * (self.read_axon & 1), 32), beat.resp, beat.last))
+                if self.ring_slot is None:
+                    value = beat.field(32 * (self.read_axon & 1), 32)
+                else:
+                    value = beat.field(8 * (self.ring_address() & 7), 16)
+                self.responses.append(("r", value, beat.resp, beat.last))
                 seen = True
             calm = 0 if seen else calm + 1
             if len(self.responses) >= 2 and calm >= quiet:
@@ -235,7 +251,7 @@ class FirstCycle:
         env.raw_axi.release()
         kinds = [response[0] for response in self.responses]
         env.check(kinds.count("b") == 1 and kinds.count("r") == 1, f"AXI4 responses after reset: {self.responses}")
-        expected = int(env.model.axon[self.read_axon])
+        expected = int(env.model.axon[self.read_axon]) if self.ring_slot is None else 0
         for response in self.responses:
             if response[0] == "b":
                 env.check(response[1] == pm.RESP_OKAY, f"write response {response[1]} after reset")
@@ -473,10 +489,10 @@ async def cut_access(env, write, address, value, cycles, setup_edge):
 
 
 async def apb_held_across_reset(dut, write):
-    """Each target with its setup phase in the last reset cycle and earlier
-    in the reset. The access must end at the second edge after the release
-    with PSLVERR and no effect, and a read set up right after it must be
-    normal."""
+    """Each target with its setup phase at the one edge of a short reset, in
+    the last cycle of a longer one and earlier in it. The access must end at
+    the second edge after the release with PSLVERR and no effect, and a read
+    set up right after it must be normal."""
     env = ControlEnv(dut)
     rng = env.random
     lists = await prepare(env)
@@ -496,9 +512,9 @@ async def apb_held_across_reset(dut, write):
     kind = "write" if write else "read"
 
     for name, address, spec_offset, value in targets:
-        for early in (False, True):
-            cycles = rng.randint(3, 6)
-            setup_edge = rng.randint(1, cycles - 1) if early else cycles
+        for placement in ("short", "last", "early"):
+            cycles = 1 if placement == "short" else rng.randint(2, 6)
+            setup_edge = rng.randint(1, cycles - 1) if placement == "early" else cycles
             release, edges, data, error = await cut_access(env, write, address, value, cycles, setup_edge)
             note = f"{kind} of {name} set up at reset edge {setup_edge} of {cycles}"
             env.check(edges == 2, f"{note}: ended {edges} edges after the release, expected 2")
@@ -508,7 +524,7 @@ async def apb_held_across_reset(dut, write):
                 expected = env.model.read_register(spec_offset, setup_seen=False)
                 env.check(data == expected, f"{note}: PRDATA {data}, model {expected:#x}")
             cover_reset(f"apb_{kind}_setup_in_reset")
-            if early:
+            if placement == "early":
                 cover_reset("apb_access_phase_in_reset")
 
             # A read set up in the cycle after the cut access ends
