@@ -154,7 +154,7 @@ the release. The APB setup phase is sampled at that first edge and its access
 phase must complete at the second edge without PSLVERR. The event, the
 written axon, the read data and the APB access are then checked against the
 model. Unless the APB access writes ENABLE, the AXI4 read goes to the ring
-in half of the resets, and must then wait for the sweep and return zero.
+at random, and must then wait for the sweep and return zero.
 
 .. list-table::
    :header-rows: 1

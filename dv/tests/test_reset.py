@@ -497,12 +497,12 @@ async def apb_held_across_reset(dut, write):
     rng = env.random
     lists = await prepare(env)
     profile = rng.randrange(pm.NUM_PROFILES)
+    profile_hi = pm.REG_PROFILE_BASE + 8 * profile + 4
     if write:
         targets = [
             ("STEP", env.regs.offset("STEP"), pm.REG_STEP, rng.randrange(1, 0x10000)),
             ("CTRL", env.regs.offset("CTRL"), pm.REG_CTRL, env.mask("CTRL", "ENABLE")),
-            (f"PROFILE_HI[{profile}]", env.regs.profile_hi_offsets[profile],
-             pm.REG_PROFILE_BASE + 8 * profile + 4, rng.randrange(1, 0x2000)),
+            (f"PROFILE_HI[{profile}]", env.regs.profile_hi_offsets[profile], profile_hi, rng.randrange(1, 0x2000)),
         ]
     else:
         targets = [
