@@ -125,6 +125,9 @@ RESET_POINTS = (
     "apb_write_setup_in_reset",
     "apb_read_setup_in_reset",
     "apb_access_phase_in_reset",
+    "apb_write_waiting_at_reset",
+    "apb_read_waiting_at_reset",
+    "apb_commit_held_at_reset",
     "apb_access_after_cut",
 )
 

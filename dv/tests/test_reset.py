@@ -466,19 +466,30 @@ async def test_reset_in_apb_access(dut):
 
 async def cut_access(env, write, address, value, cycles, setup_edge):
     """An APB access whose setup phase is sampled at edge setup_edge of a
-    reset of cycles edges, with PSEL and PENABLE then held high until
-    PREADY. Returns the release cycle, the edges from the release to the
-    end of the access, PRDATA and PSLVERR."""
+    reset of cycles edges, or at the edge before the reset for setup_edge
+    0, with PSEL and PENABLE then held high until PREADY."""
     dut = env.dut
     env.apb.idle()
-    reset = cocotb.start_soon(env.reset(cycles=cycles, wait_sweep=False))
-    await FallingEdge(dut.rst_n)
-    for _ in range(setup_edge - 1):
+    if setup_edge == 0:
+        env.apb.setup(write, address, value)
         await RisingEdge(dut.clk)
-    env.apb.setup(write, address, value)
-    await RisingEdge(dut.clk)
-    dut.s_apb_penable.value = 1
+        dut.s_apb_penable.value = 1
+    reset = cocotb.start_soon(env.reset(cycles=cycles, wait_sweep=False))
+    if setup_edge > 0:
+        await FallingEdge(dut.rst_n)
+        for _ in range(setup_edge - 1):
+            await RisingEdge(dut.clk)
+        env.apb.setup(write, address, value)
+        await RisingEdge(dut.clk)
+        dut.s_apb_penable.value = 1
     await reset
+    return await cut_end(env)
+
+
+async def cut_end(env):
+    """Wait for PREADY from the release. Returns the release cycle, the
+    edges from the release to the end of the access, PRDATA and PSLVERR."""
+    dut = env.dut
     release = now_cycle()
     for edges in range(1, 40):
         await RisingEdge(dut.clk)
@@ -488,11 +499,30 @@ async def cut_access(env, write, address, value, cycles, setup_edge):
     return release, None, None, None
 
 
+def check_cut(env, note, write, spec_offset, edges, data, error):
+    env.check(edges == 2, f"{note}: ended {edges} edges after the release, expected 2")
+    expected = int(env.model.apb_error(spec_offset, setup_seen=False))
+    env.check(error == expected, f"{note}: PSLVERR {error}, model {expected}")
+    if not write:
+        expected = env.model.read_register(spec_offset, setup_seen=False)
+        env.check(data == expected, f"{note}: PRDATA {data}, model {expected:#x}")
+
+
+async def read_after_cut(env, note, name, address, spec_offset):
+    """A read set up in the cycle after the cut access ends."""
+    access = await env.apb.access(False, address)
+    expected = pm.STATUS_SWEEP_BUSY if name == "STATUS" else env.model.read_register(spec_offset)
+    env.check(access.error == 0, f"read of {name} after the {note}: PSLVERR {access.error}")
+    env.check(access.data == expected, f"read of {name} after the {note}: {access.data}, model {expected:#x}")
+    cover_reset("apb_access_after_cut")
+
+
 async def apb_held_across_reset(dut, write):
     """Each target with its setup phase at the one edge of a short reset, in
-    the last cycle of a longer one and earlier in it. The access must end at
-    the second edge after the release with PSLVERR and no effect, and a read
-    set up right after it must be normal."""
+    the last cycle of a longer one, earlier in it, and before it with the
+    access phase cut by it. The access must end at the second edge after the
+    release with PSLVERR and no effect, and a read set up right after it
+    must be normal."""
     env = ControlEnv(dut)
     rng = env.random
     lists = await prepare(env)
@@ -512,27 +542,23 @@ async def apb_held_across_reset(dut, write):
     kind = "write" if write else "read"
 
     for name, address, spec_offset, value in targets:
-        for placement in ("short", "last", "early"):
+        for placement in ("short", "last", "early", "before"):
             cycles = 1 if placement == "short" else rng.randint(2, 6)
-            setup_edge = rng.randint(1, cycles - 1) if placement == "early" else cycles
+            setup_edge = cycles
+            if placement == "early":
+                setup_edge = rng.randint(1, cycles - 1)
+            elif placement == "before":
+                setup_edge = 0
             release, edges, data, error = await cut_access(env, write, address, value, cycles, setup_edge)
             note = f"{kind} of {name} set up at reset edge {setup_edge} of {cycles}"
-            env.check(edges == 2, f"{note}: ended {edges} edges after the release, expected 2")
-            expected = int(env.model.apb_error(spec_offset, setup_seen=False))
-            env.check(error == expected, f"{note}: PSLVERR {error}, model {expected}")
-            if not write:
-                expected = env.model.read_register(spec_offset, setup_seen=False)
-                env.check(data == expected, f"{note}: PRDATA {data}, model {expected:#x}")
-            cover_reset(f"apb_{kind}_setup_in_reset")
+            check_cut(env, note, write, spec_offset, edges, data, error)
+            if placement == "before":
+                cover_reset(f"apb_{kind}_waiting_at_reset")
+            else:
+                cover_reset(f"apb_{kind}_setup_in_reset")
             if placement == "early":
                 cover_reset("apb_access_phase_in_reset")
-
-            # A read set up in the cycle after the cut access ends
-            access = await env.apb.access(False, address)
-            expected = pm.STATUS_SWEEP_BUSY if name == "STATUS" else env.model.read_register(spec_offset)
-            env.check(access.error == 0, f"read of {name} after the {note}: PSLVERR {access.error}")
-            env.check(access.data == expected, f"read of {name} after the {note}: {access.data}, model {expected:#x}")
-            cover_reset("apb_access_after_cut")
+            await read_after_cut(env, note, name, address, spec_offset)
 
             await env.write_step(rng.randrange(0x10000))
             await env.check_reg("STEP")
@@ -541,6 +567,57 @@ async def apb_held_across_reset(dut, write):
 
     await env.write_step(0)
     await tables_kept(env, lists)
+    env.raise_request()
+    await normal_step(env, lists)
+    await env.finish()
+
+
+@cocotb.test()
+async def test_reset_apb_commit_held(dut):
+    """A second PROFILE_HI write held by a commit pending in a phase when
+    reset arrives. The write must end with PSLVERR, and neither commit may
+    take effect."""
+    env = ControlEnv(dut)
+    rng = env.random
+    lists = await prepare(env)
+    env.send_events(random_events(env, lists, 30, tags=(0xFFFF,)))
+    await env.wait_idle()
+    before, after = phase_models(env)
+    first, second = rng.sample(range(len(PROFILES), pm.NUM_PROFILES), 2)
+    words = {index: rng.getrandbits(45) | 1 << 40 | 1 for index in (first, second)}
+
+    env.raise_request()
+    await env.wait_status("PHASE")
+    for index in (first, second):
+        await env.write_reg_offset(env.regs.profile_lo_offsets[index], words[index] & 0xFFFFFFFF)
+        env.model.write_profile_lo(index, words[index] & 0xFFFFFFFF)
+        if index == first:
+            await env.write_reg_offset(env.regs.profile_hi_offsets[index], words[index] >> 32)
+            env.model.write_profile_hi(index, words[index] >> 32, in_phase=True)
+    status = await env.status()
+    env.check(status & env.mask("STATUS", "PROFILE_PENDING"), f"STATUS {status:#x} shows no pending commit")
+
+    # The second high write waits for the commit until reset arrives
+    address = env.regs.profile_hi_offsets[second]
+    env.apb.setup(True, address, words[second] >> 32)
+    await RisingEdge(dut.clk)
+    dut.s_apb_penable.value = 1
+    for _ in range(rng.randint(2, 40)):
+        await RisingEdge(dut.clk)
+        env.check(level(dut.s_apb_pready) == 0, "second PROFILE_HI write completed while a commit was pending")
+    await env.reset(cycles=rng.randint(1, 6), wait_sweep=False)
+    release, edges, data, error = await cut_end(env)
+    note = f"PROFILE_HI[{second}] write held by a pending commit"
+    spec_offset = pm.REG_PROFILE_BASE + 8 * second + 4
+    check_cut(env, note, True, spec_offset, edges, data, error)
+    cover_reset("apb_commit_held_at_reset")
+    await read_after_cut(env, note, f"PROFILE_HI[{second}]", address, spec_offset)
+
+    await env.sweep_length(release, forbid=env.mask("STATUS", "STEPPING"))
+    await env.check_reset_state(status=False)
+    await tables_kept(env, lists, neurons=False)
+    await settle_phase(env, before, after)
+    await check_ring_swept(env)
     env.raise_request()
     await normal_step(env, lists)
     await env.finish()
