@@ -145,8 +145,9 @@ runs a normal step checked against the model. The port monitor checks that
 every ready and valid output of the block is low in every reset cycle, and
 that every ready is low in the first cycle after reset.
 
-Every test offers an event beat, an AXI4 write of a spare axon, an AXI4 read,
-an APB access and ``step_req`` in the first cycle after its reset. The offers
+Every test other than the three held APB tests offers an event beat, an AXI4
+write of a spare axon, an AXI4 read, an APB access and ``step_req`` in the
+first cycle after its reset. The offers
 are made in reset and held through the release, or made at the release,
 chosen at random except where given below. Each stream and AXI4 valid is held
 until an edge samples its ready high, which must not be the first edge after
@@ -180,15 +181,20 @@ at random, and must then wait for the sweep and return zero.
    * - ``test_reset_apb_write_held``
      - A write of STEP, CTRL.ENABLE and PROFILE_HI whose setup phase is
        sampled at the one edge of a one-cycle reset, in the last cycle of a
-       longer reset, and earlier in it, with PSEL and PENABLE held high
-       after the release. It must end at the
-       second edge after the release with PSLVERR, and a read of the
-       register set up in the next cycle must complete normally with the
-       model's value. A STEP write and read, and every register and profile
+       longer reset, earlier in it, and at the edge before it (the reset
+       then arrives in the access phase), with PSEL and PENABLE held high
+       after the release. It must end at the second edge after the release
+       with PSLVERR, and a read of the register set up in the next cycle
+       must complete normally with the model's value. A STEP write and read, and every register and profile
        after the sweep, must then match the model.
    * - ``test_reset_apb_read_held``
      - The same with reads of ID and STATUS, which must return zero with
        PSLVERR.
+   * - ``test_reset_apb_commit_held``
+     - In a phase, a PROFILE_HI write whose commit is pending and a second
+       PROFILE_HI write held with PREADY low, when reset arrives. The held
+       write must end at the second edge after the release with PSLVERR,
+       and both profiles must read zero.
    * - ``test_reset_step_request``, ``test_reset_step_drain``,
        ``test_reset_step_done_high``, ``test_reset_step_req_dropped``
      - One cycle after ``step_req`` rises, during a drain, while
@@ -286,9 +292,10 @@ never hit.
      - ``top_reset``
      - Each reset point of section 3, each port in the first cycle with the
        offers made in reset and at the release, a ring read in the first
-       cycle, an APB read and write whose
-       setup phase fell in reset, one whose access phase also began in
-       reset, and a normal access after such a cut one
+       cycle, an APB read and write whose setup phase fell in reset or which
+       was waiting when reset arrived, one whose access phase also began in
+       reset, a write held by a pending commit, and a normal access after
+       such a cut one
    * - ``control.error``
      - ``top_errors``
      - Each case of section 4, with each unmapped AXI4 range and each
