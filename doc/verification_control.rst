@@ -145,7 +145,8 @@ runs a normal step checked against the model. The port monitor checks that
 every ready and valid output of the block is low in every reset cycle, and
 that every ready is low in the first cycle after reset.
 
-Every test other than the three held APB tests offers an event beat, an AXI4
+Every test other than the three held APB tests and the second reset in the
+first cycle offers an event beat, an AXI4
 write of a spare axon, an AXI4 read, an APB access and ``step_req`` in the
 first cycle after its reset. The offers
 are made in reset and held through the release, or made at the release,
@@ -207,6 +208,11 @@ at random, and must then wait for the sweep and return zero.
        APB read of STATUS, then offers made at the release with an APB write
        of PROFILE_HI[15] and with an APB write of ENABLE. The request must
        wait for the end of the sweep.
+   * - ``test_reset_in_first_cycle``
+     - A second reset in the first cycle after a reset, with the offers made
+       at the first release and held through both. The PROFILE_HI write
+       whose setup phase was seen in that cycle must end with PSLVERR and no
+       effect, and every other offer must complete after the second release.
 
 Error tests
 ===========
@@ -294,8 +300,8 @@ never hit.
        offers made in reset and at the release, a ring read in the first
        cycle, an APB read and write whose setup phase fell in reset or which
        was waiting when reset arrived, one whose access phase also began in
-       reset, a write held by a pending commit, and a normal access after
-       such a cut one
+       reset, a write held by a pending commit, a normal access after such a
+       cut one, and a second reset in the first cycle after a reset
    * - ``control.error``
      - ``top_errors``
      - Each case of section 4, with each unmapped AXI4 range and each

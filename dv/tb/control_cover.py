@@ -128,6 +128,7 @@ RESET_POINTS = (
     "apb_write_waiting_at_reset",
     "apb_read_waiting_at_reset",
     "apb_commit_held_at_reset",
+    "reset_in_first_cycle",
     "apb_access_after_cut",
 )
 

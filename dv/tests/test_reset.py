@@ -163,6 +163,27 @@ class FirstCycle:
         valid.value = 0
         self.env.fail(f"{ready._name} not high within {limit} cycles of the reset")
 
+    def start_holds(self):
+        """Watch the responses and hold every stream and AXI4 offer from the
+        release."""
+        dut = self.env.dut
+        self.watcher = cocotb.start_soon(self._watch())
+        return [
+            cocotb.start_soon(self._hold("event", dut.s_axis_evt_tvalid, dut.s_axis_evt_tready)),
+            cocotb.start_soon(self._hold("aw", dut.s_axi_awvalid, dut.s_axi_awready)),
+            cocotb.start_soon(self._hold("w", dut.s_axi_wvalid, dut.s_axi_wready)),
+            cocotb.start_soon(self._hold("ar", dut.s_axi_arvalid, dut.s_axi_arready)),
+        ]
+
+    async def end_holds(self, holds):
+        env = self.env
+        for hold in holds:
+            await hold
+        env.log.info("cycles waited after the reset edge: %s", self.waits)
+        env.check(0 not in self.waits.values(), f"transfer taken at the first edge after reset: {self.waits}")
+        env.model.axon[self.spare] = self.spare_word
+        env.events.assert_reset(False)
+
     async def reset(self, delay=0):
         """Reset between two edges, with the offers made delay cycles into
         it or at the release. Returns the cycle of the release."""
@@ -180,15 +201,9 @@ class FirstCycle:
         if not self.through:
             self.offer()
         release = now_cycle()
-        self.watcher = cocotb.start_soon(self._watch())
 
         # Every ready is low at the first edge, which the monitor checks
-        holds = [
-            cocotb.start_soon(self._hold("event", dut.s_axis_evt_tvalid, dut.s_axis_evt_tready)),
-            cocotb.start_soon(self._hold("aw", dut.s_axi_awvalid, dut.s_axi_awready)),
-            cocotb.start_soon(self._hold("w", dut.s_axi_wvalid, dut.s_axi_wready)),
-            cocotb.start_soon(self._hold("ar", dut.s_axi_arvalid, dut.s_axi_arready)),
-        ]
+        holds = self.start_holds()
 
         # The setup phase is seen at the first edge and the access completes
         # at the second
@@ -205,12 +220,7 @@ class FirstCycle:
         else:
             env.model.write_ctrl(pm.CTRL_ENABLE)
 
-        for hold in holds:
-            await hold
-        env.log.info("cycles waited after the reset edge: %s", self.waits)
-        env.check(0 not in self.waits.values(), f"transfer taken at the first edge after reset: {self.waits}")
-        env.model.axon[self.spare] = self.spare_word
-        env.events.assert_reset(False)
+        await self.end_holds(holds)
         for name in ("event", "axi_write", "axi_read", "step_req"):
             cover_reset(f"first_cycle_{name}")
         if self.ring_slot is not None:
@@ -746,6 +756,41 @@ async def test_first_cycle_after_reset(dut):
     await reset_with_offers(env, lists, apb="enable", through=False)
     await env.finish_request()
     await env.check_all(neurons=ALL, ring_neurons=range(RING_WINDOW))
+    await env.finish()
+
+
+@cocotb.test()
+async def test_reset_in_first_cycle(dut):
+    """A second reset arriving in the first cycle after the first, with the
+    offers made at the first release and held through both. The APB write,
+    whose setup phase was seen in that cycle, is then cut by the reset and
+    must end with PSLVERR. Every other offer must complete normally."""
+    env = ControlEnv(dut)
+    rng = env.random
+    lists = await prepare(env)
+    first = FirstCycle(env, lists, apb="profile", through=False)
+    env.events.clear()
+    env.events.assert_reset(True)
+    env.raw_axi.own()
+    await env.reset(cycles=rng.randint(1, 6), wait_sweep=False)
+    first.offer()
+    await RisingEdge(dut.clk)
+    dut.s_apb_penable.value = 1
+    await env.reset(cycles=rng.randint(1, 6), wait_sweep=False)
+    holds = first.start_holds()
+    release, edges, data, error = await cut_end(env)
+    note = "PROFILE_HI[15] write set up in the first cycle before a second reset"
+    spec_offset = pm.REG_PROFILE_BASE + 8 * 15 + 4
+    check_cut(env, note, True, spec_offset, edges, data, error)
+    await read_after_cut(env, note, "PROFILE_HI[15]", env.regs.profile_hi_offsets[15], spec_offset)
+    await first.end_holds(holds)
+    cover_reset("reset_in_first_cycle")
+
+    await env.sweep_length(release, forbid=env.mask("STATUS", "STEPPING"))
+    await first.check()
+    await env.check_reset_state(status=False)
+    await tables_kept(env, lists)
+    await normal_step(env, lists)
     await env.finish()
 
 
