@@ -146,17 +146,16 @@ every ready and valid output of the block is low in every reset cycle, and
 that every ready is low in the first cycle after reset.
 
 Every test other than the three held APB tests and the second reset in the
-first cycle offers an event beat, an AXI4
-write of a spare axon, an AXI4 read, an APB access and ``step_req`` in the
-first cycle after its reset. The offers
-are made in reset and held through the release, or made at the release,
-chosen at random except where given below. Each stream and AXI4 valid is held
-until an edge samples its ready high, which must not be the first edge after
-the release. The APB setup phase is sampled at that first edge and its access
-phase must complete at the second edge without PSLVERR. The event, the
-written axon, the read data and the APB access are then checked against the
-model. Unless the APB access writes ENABLE, the AXI4 read goes to the ring
-at random, and must then wait for the sweep and return zero.
+first cycle offers an event beat, an AXI4 write of a spare axon, an AXI4 read,
+an APB access and ``step_req`` in the first cycle after its reset. The offers
+are made in reset and held through the release, or made at the release, chosen
+at random except where given below. Each stream and AXI4 valid is held until
+an edge samples its ready high, which must not be the first edge after the
+release. The APB setup phase is sampled at that first edge and its access
+phase must complete at the second edge without PSLVERR. The event, the written
+axon, the read data and the APB access are then checked against the model.
+Unless the APB access writes ENABLE, the AXI4 read goes to the ring at random,
+and must then wait for the sweep and return zero.
 
 .. list-table::
    :header-rows: 1
