@@ -312,7 +312,8 @@ Results
 The last runs of the four suites, with the bound checkers compiled in, gave
 the results below. Verilator starts ``top_reset_x`` from zeros, since it has
 no unknown values. Expected failures are listed as such in their suite
-files, with the reason.
+files, with the reason. The run times of the register and reset suites are
+cocotb's totals without the build, rounded up.
 
 .. list-table::
    :header-rows: 1
@@ -329,13 +330,13 @@ files, with the reason.
      - 12
      - 12
      - 0
-     - 2 minutes
+     - 1 minute
    * - ``top_regs``
      - Verilator
      - 12
      - 12
      - 0
-     - 3 minutes
+     - 1 minute
    * - ``top_errors``
      - simulator of record
      - 13
@@ -350,34 +351,36 @@ files, with the reason.
      - 3 minutes
    * - ``top_reset``
      - simulator of record
-     - 12
-     - 12
+     - 16
+     - 16
      - 0
      - 2 minutes
    * - ``top_reset``
      - Verilator
-     - 12
-     - 12
+     - 16
+     - 16
      - 0
-     - 4 minutes
+     - 2 minutes
    * - ``top_reset_x``
      - simulator of record
-     - 12
-     - 12
+     - 16
+     - 16
      - 0
      - 2 minutes
    * - ``top_reset_x``
      - Verilator
-     - 12
-     - 12
+     - 16
+     - 16
      - 0
-     - 4 minutes
+     - 2 minutes
 
 The specification's section on reset now requires every ready to be low in
 the first cycle after reset and an APB access set up in reset to answer
 PSLVERR. Against the design before that change, every reset test failed on
 the event, AW, W and AR readies high in the first cycle, and the held APB
-accesses completed without PSLVERR.
+accesses completed without PSLVERR. With the ready flops and the APB answer
+in place, every reset test passes, and each first-cycle offer is taken at the
+second edge after the release.
 
 The measured sweep showed SWEEP_BUSY from the 4th to the 130th cycle after
 the reset release or the ring clear write, and PHASE_CYCLES read 522 with
