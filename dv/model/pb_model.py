@@ -462,8 +462,9 @@ class PbModel:
         return REG_PROFILE_BASE <= offset < REG_PROFILE_BASE + 8 * NUM_PROFILES
 
     def apb_error(self, offset, setup_seen=True):
-        """PSLVERR of an APB access. An access phase whose setup phase fell
-        in reset answers an error and has no effect."""
+        """PSLVERR of an APB access. An access phase whose setup phase the
+        block did not see, because it fell in reset or because the access
+        was waiting when reset arrived, answers an error and has no effect."""
         return not setup_seen or not self.register_mapped(offset)
 
     def read_register(self, offset, setup_seen=True):
