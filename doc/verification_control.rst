@@ -31,7 +31,8 @@ below.
      - Replaces the cocotbext-apb host with the same read and write calls.
        Records the wait states of every access. Every access other than a
        PROFILE_HI write must complete without a wait state. PSLVERR is
-       checked against the expectation of each access.
+       checked against the expectation of each access. An access asked for
+       in reset starts its setup phase in the first cycle after it.
    * - Raw AXI4 host
      - Builds bursts that the cocotbext master refuses (reserved burst type,
        malformed WRAP, sizes above the bus) and bursts cut by a reset. It
@@ -142,7 +143,20 @@ suite ``top_reset_x`` runs them again from unknown values. Each test loads
 all neuron states, four profiles and 25 lists, asserts ``rst_n`` between two
 clock edges at the point given, checks the outcome of section 1.2, and then
 runs a normal step checked against the model. The port monitor checks that
-every ready and valid output of the block is low in every reset cycle.
+every ready and valid output of the block is low in every reset cycle, and
+that every ready is low in the first cycle after reset.
+
+Every test other than the three held APB tests and the second reset in the
+first cycle offers an event beat, an AXI4 write of a spare axon, an AXI4 read,
+an APB access and ``step_req`` in the first cycle after its reset. The offers
+are made in reset and held through the release, or made at the release, chosen
+at random except where given below. Each stream and AXI4 valid is held until
+an edge samples its ready high, which must not be the first edge after the
+release. The APB setup phase is sampled at that first edge and its access
+phase must complete at the second edge without PSLVERR. The event, the written
+axon, the read data and the APB access are then checked against the model.
+Unless the APB access writes ENABLE, the AXI4 read goes to the ring at random,
+and must then wait for the sweep and return zero.
 
 .. list-table::
    :header-rows: 1
@@ -163,7 +177,25 @@ every ready and valid output of the block is low in every reset cycle.
        response may follow the reset.
    * - ``test_reset_in_apb_access``
      - In the setup cycle and in the access cycle of writes to STEP, CTRL
-       and PROFILE_HI and of a read, with the access held through the reset
+       and PROFILE_HI and of a read, with the access held for one reset
+       cycle and the offers of the first cycle made in reset
+   * - ``test_reset_apb_write_held``
+     - A write of STEP, CTRL.ENABLE and PROFILE_HI whose setup phase is
+       sampled at the one edge of a one-cycle reset, in the last cycle of a
+       longer reset, earlier in it, and at the edge before it (the reset
+       then arrives in the access phase), with PSEL and PENABLE held high
+       after the release. It must end at the second edge after the release
+       with PSLVERR, and a read of the register set up in the next cycle
+       must complete normally with the model's value. A STEP write and read, and every register and profile
+       after the sweep, must then match the model.
+   * - ``test_reset_apb_read_held``
+     - The same with reads of ID and STATUS, which must return zero with
+       PSLVERR.
+   * - ``test_reset_apb_commit_held``
+     - In a phase, a PROFILE_HI write whose commit is pending and a second
+       PROFILE_HI write held with PREADY low, when reset arrives. The held
+       write must end at the second edge after the release with PSLVERR,
+       and both profiles must read zero.
    * - ``test_reset_step_request``, ``test_reset_step_drain``,
        ``test_reset_step_done_high``, ``test_reset_step_req_dropped``
      - One cycle after ``step_req`` rises, during a drain, while
@@ -172,10 +204,15 @@ every ready and valid output of the block is low in every reset cycle.
      - With every neuron firing and ``m_axis_spk_tready`` low. No spike beat
        may follow the reset.
    * - ``test_first_cycle_after_reset``
-     - An event beat, an AXI4 write and read, an APB read (then, after a
-       second reset, an APB write of ENABLE) and ``step_req`` offered
-       through the reset. Each must be taken in the first cycle after it,
-       and the request must wait for the end of the sweep.
+     - Three resets with no traffic: offers held through the reset with an
+       APB read of STATUS, then offers made at the release with an APB write
+       of PROFILE_HI[15] and with an APB write of ENABLE. The request must
+       wait for the end of the sweep.
+   * - ``test_reset_in_first_cycle``
+     - A second reset in the first cycle after a reset, with the offers made
+       at the first release and held through both. The PROFILE_HI write
+       whose setup phase was seen in that cycle must end with PSLVERR and no
+       effect, and every other offer must complete after the second release.
 
 Error tests
 ===========
@@ -259,7 +296,12 @@ never hit.
        CNT_RETIRED rising by more than one and more than three per cycle
    * - ``control.reset``
      - ``top_reset``
-     - Each reset point of section 3 and each port in the first cycle
+     - Each reset point of section 3, each port in the first cycle with the
+       offers made in reset and at the release, a ring read in the first
+       cycle, an APB read and write whose setup phase fell in reset or which
+       was waiting when reset arrived, one whose access phase also began in
+       reset, a write held by a pending commit, a normal access after such a
+       cut one, and a second reset in the first cycle after a reset
    * - ``control.error``
      - ``top_errors``
      - Each case of section 4, with each unmapped AXI4 range and each
@@ -271,7 +313,8 @@ Results
 The last runs of the four suites, with the bound checkers compiled in, gave
 the results below. Verilator starts ``top_reset_x`` from zeros, since it has
 no unknown values. Expected failures are listed as such in their suite
-files, with the reason.
+files, with the reason. The run times of the register and reset suites are
+cocotb's totals without the build, rounded up.
 
 .. list-table::
    :header-rows: 1
@@ -288,13 +331,13 @@ files, with the reason.
      - 12
      - 12
      - 0
-     - 2 minutes
+     - 1 minute
    * - ``top_regs``
      - Verilator
      - 12
      - 12
      - 0
-     - 3 minutes
+     - 1 minute
    * - ``top_errors``
      - simulator of record
      - 13
@@ -309,33 +352,36 @@ files, with the reason.
      - 3 minutes
    * - ``top_reset``
      - simulator of record
-     - 12
-     - 12
+     - 16
+     - 16
      - 0
      - 2 minutes
    * - ``top_reset``
      - Verilator
-     - 12
-     - 12
+     - 16
+     - 16
      - 0
-     - 4 minutes
+     - 2 minutes
    * - ``top_reset_x``
      - simulator of record
-     - 12
-     - 12
+     - 16
+     - 16
      - 0
      - 2 minutes
    * - ``top_reset_x``
      - Verilator
-     - 12
-     - 12
+     - 16
+     - 16
      - 0
-     - 4 minutes
+     - 2 minutes
 
-The AXI4 readies were at first low in the first cycle after reset, against
-the interface specification's section on reset, and every reset test failed
-on that alone. The table port now gates its readies with the reset itself,
-and every reset test passes.
+The specification's section on reset now requires every ready to be low in
+the first cycle after reset and an APB access set up in reset to answer
+PSLVERR. Against the design before that change, every reset test failed on
+the event, AW, W and AR readies high in the first cycle, and the held APB
+accesses completed without PSLVERR. With the ready flops and the APB answer
+in place, every reset test passes, and each first-cycle offer is taken at the
+second edge after the release.
 
 The measured sweep showed SWEEP_BUSY from the 4th to the 130th cycle after
 the reset release or the ring clear write, and PHASE_CYCLES read 522 with
