@@ -76,6 +76,8 @@ TRAFFIC = (
     "step_with_spikes",
     "egress_backpressure",
     "ring_read_in_phase",
+    "ring_read_in_accumulation",
+    "ring_read_in_sweep",
     "profile_commit_pending",
     "reset_mid_traffic",
 )

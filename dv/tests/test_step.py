@@ -3,14 +3,17 @@
 # ============================================================================
 
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import Event, RisingEdge
+from cocotb.utils import get_sim_time
 
 import dv.model.pb_model as pm
 from dv.model.pb_model import Profile
+from dv.tb.control import SWEEP_CYCLES, SWEEP_SLACK
 from dv.tb.coverage import cover_error, cover_traffic
 from dv.tb.env import PbEnv, wait_cycles
-from dv.tb.measure import phase_rate
-from dv.tb.stimulus import SynapseSpace, hot_entries, out_of_window_tag, random_entries, tag_offset
+from dv.tb.measure import figure, phase_rate
+from dv.tb.ports import CLOCK_PS, AxiPort, ReadBeat, handshake, level
+from dv.tb.stimulus import SynapseSpace, hot_entries, out_of_window_tag, random_entries, striped_entries, tag_offset
 
 ALL = range(pm.NUM_NEURONS)
 
@@ -335,6 +338,418 @@ async def step_ring_read_in_phase(dut):
     env.check(burst_cycles <= 8 * 256 + 200, f"ring burst of 256 beats took {burst_cycles} cycles")
     env.check(rate.value >= 2.0, f"accumulation during the phase and the ring burst {rate.value:.2f} per cycle")
     await env.check_all(neurons=ALL, ring_neurons=ALL)
+    await env.finish()
+
+
+# ============================================================================
+# Ring read latency and ring reads behind a sweep
+# ============================================================================
+# A one-beat ring read has RVALID high at most this many cycles after its AR
+# handshake, with nothing else outstanding, RREADY high and no sweep
+RING_READ_BOUND = 17
+RING_READ_LIMIT = 400
+
+# Beats of 1, 2, 4 and 8 bytes, most of them full width
+READ_SIZES = (0, 1, 2, 3, 3, 3)
+
+
+def ring_address(slot, neuron):
+    return pm.RING_BASE + 2 * (pm.NUM_NEURONS * slot + neuron)
+
+
+def beat_lanes(address, size):
+    """Byte addresses that one beat carries, by the AXI4 narrow-transfer rule."""
+    width = 1 << size
+    start = address - address % width
+    return [byte for byte in range(start, start + width) if byte >= address]
+
+
+def probe_address(rng, index, slot, groups):
+    """A beat at a probe group of four neurons, one in each bank. Narrow
+    beats step through the four banks with the read index."""
+    size = READ_SIZES[index % len(READ_SIZES)]
+    group = rng.choice(groups)
+    if size == 3:
+        offset = rng.choice((0, 0, 0, 2, 4, 6))
+    elif size == 2:
+        offset = rng.choice((0, 4))
+    else:
+        offset = 2 * (index // len(READ_SIZES) % pm.NUM_BANKS)
+        if size == 0:
+            offset += rng.randint(0, 1)
+    return ring_address(slot, group) + offset, size
+
+
+class RingReader:
+    """Ring reads on the raw AXI4 host, timed from the AR handshake."""
+
+    def __init__(self, env):
+        self.env = env
+        self.dut = env.dut
+        self.port = AxiPort(env.dut, env.axi)
+        self.latencies = {}
+        self.accepted = Event()
+        self.first_time = None
+
+    def own(self):
+        self.port.own()
+        self.dut.s_axi_rready.value = 1
+
+    def release(self):
+        self.port.release()
+
+    async def one_beat(self, address, size, allowed, note, condition=None):
+        """One-beat INCR read. Each neuron of the beat must hold one of the
+        values allowed(slot, neuron). Returns the cycles from the AR handshake
+        to the cycle in which RVALID is high."""
+        dut = self.dut
+        arid = self.env.random.randrange(16)
+        self.port.drive_ar(address, 1, size, arid=arid)
+        await handshake(dut, dut.s_axi_arready, self.port.limit)
+        dut.s_axi_arvalid.value = 0
+        self.accepted.set()
+        beats, latency = await self._collect(1, note)
+        if not beats:
+            return None
+        self._check_beat(beats[0], address, size, allowed, note)
+        self.env.check(beats[0].last == 1, f"{note}: RLAST low on a one-beat read")
+        self.env.check(beats[0].rid == arid, f"{note}: RID {beats[0].rid}, ARID {arid}")
+        if condition is not None:
+            self.latencies.setdefault(condition, []).append(latency)
+            self.env.check(
+                latency <= RING_READ_BOUND,
+                f"{note}: RVALID {latency} cycles after the AR handshake, bound {RING_READ_BOUND}",
+            )
+        return latency
+
+    async def burst(self, address, length, size, allowed, note):
+        """INCR burst of length beats. Returns the cycles from the AR handshake
+        to the last beat and the cycles to the first."""
+        dut = self.dut
+        self.port.drive_ar(address, length, size)
+        await handshake(dut, dut.s_axi_arready, self.port.limit)
+        dut.s_axi_arvalid.value = 0
+        self.accepted.set()
+        beats, first = await self._collect(length, note)
+        if len(beats) != length:
+            return None, first
+        addresses = pm.burst_addresses(address, length, size, pm.BURST_INCR)
+        for index, (beat, beat_address) in enumerate(zip(beats, addresses)):
+            self._check_beat(beat, beat_address, size, allowed, f"{note}, beat {index}")
+            self.env.check(beat.last == (index == length - 1), f"{note}: RLAST {beat.last} on beat {index}")
+        return beats[-1].cycle, first
+
+    async def _collect(self, length, note):
+        """Beats up to RLAST, with RREADY held high. A beat after the last one,
+        or RVALID still high in the next cycle, is an error."""
+        dut = self.dut
+        beats = []
+        first = None
+        self.first_time = None
+        for cycle in range(1, RING_READ_LIMIT * length + 1):
+            await RisingEdge(dut.clk)
+            if level(dut.s_axi_rvalid) != 1:
+                continue
+            if first is None:
+                first = cycle
+                self.first_time = get_sim_time("ps")
+            beat = ReadBeat(
+                level(dut.s_axi_rdata),
+                level(dut.s_axi_rresp),
+                level(dut.s_axi_rlast),
+                level(dut.s_axi_rid),
+                str(dut.s_axi_rdata.value),
+            )
+            beat.cycle = cycle
+            beats.append(beat)
+            if beat.last or len(beats) == length:
+                break
+        else:
+            self.env.fail(f"{note}: {len(beats)} of {length} beats within {RING_READ_LIMIT * length} cycles")
+            return beats, first
+        self.env.check(len(beats) == length, f"{note}: RLAST on beat {len(beats) - 1} of {length}")
+        self.env.check(beats[-1].last == 1, f"{note}: RLAST low on beat {len(beats) - 1} of {length}")
+        await RisingEdge(dut.clk)
+        self.env.check(level(dut.s_axi_rvalid) == 0, f"{note}: RVALID high after the last beat")
+        return beats, first
+
+    def _check_beat(self, beat, address, size, allowed, note):
+        env = self.env
+        env.check(beat.resp == pm.RESP_OKAY, f"{note}: RRESP {beat.resp}")
+        neurons = {}
+        for byte_address in beat_lanes(address, size):
+            neurons.setdefault((byte_address - pm.RING_BASE) >> 1, []).append(byte_address)
+        for index, byte_addresses in neurons.items():
+            slot, neuron = divmod(index, pm.NUM_NEURONS)
+            seen = [beat.field(8 * (byte % 8), 8) for byte in byte_addresses]
+            values = sorted(allowed(slot, neuron))
+            expected = [[(value & 0xFFFF) >> 8 * (byte % 2) & 0xFF for byte in byte_addresses] for value in values]
+            env.check(seen in expected, f"{note}: slot {slot} neuron {neuron} bytes {seen}, model {values[:8]}")
+
+    async def write_axons(self, first, writes):
+        """Four-beat writes of empty lists to axons that no event uses, while
+        writes["on"] holds. A write in flight does not count against the read
+        bound, which names only other read bursts."""
+        env = self.env
+        while writes["on"]:
+            axons = [first + i for i in range(8)]
+            words = [pm.pack_axon(env.random.randrange(pm.NUM_SYNAPSES), 0) for _ in axons]
+            beats = [words[i] | words[i + 1] << 32 for i in range(0, 8, 2)]
+            result = await self.port.write(pm.AXON_BASE + 4 * first, beats)
+            env.check(result.resp == pm.RESP_OKAY, f"axon write at {first} answered {result.resp}")
+            for axon, word in zip(axons, words):
+                env.model.axon[axon] = word
+            writes["count"] += 1
+            first = 4000 + (first - 4000 + 8) % 96
+            await wait_cycles(env, env.random.randint(0, 3))
+
+    def report(self):
+        for condition, latencies in sorted(self.latencies.items()):
+            spread = {cycles: latencies.count(cycles) for cycles in sorted(set(latencies))}
+            self.env.log.info("ring reads %s: %d, cycles from AR to RVALID %s", condition, len(latencies), spread)
+            figure(self.env, f"ring_read_worst_{condition}", max(latencies))
+
+
+def probe_lists(rng, space, groups, burst_first, burst_slot_offset, tag_delay=1):
+    """Charge in every slot of the probe neurons and in one slot of a run of
+    128 neurons, from events tagged N-1. Every weight is non-zero, so a
+    read of the wrong word or of a cleared one shows."""
+
+    def weight():
+        return rng.choice((-1, 1)) * rng.randint(1, 127)
+
+    probes = [(group + lane, delay, weight()) for group in groups for lane in range(4) for delay in range(1, 17)]
+    run = [(neuron, burst_slot_offset + tag_delay, weight()) for neuron in range(burst_first, burst_first + 128)]
+    return {0: (space.take(len(probes)), probes), 1: (space.take(len(run)), run)}
+
+
+def probe_groups(rng, burst_first, count=16):
+    pool = [4 * k for k in range(pm.NUM_NEURONS // 4) if not burst_first <= 4 * k < burst_first + 128]
+    return sorted(rng.sample(pool, count))
+
+
+@cocotb.test()
+async def step_ring_read_latency(dut):
+    env = PbEnv(dut)
+    rng = env.random
+    await start_with_neurons(env, {p: TRANSPARENT for p in range(16)}, {n: (0, 0, 0) for n in ALL})
+    first_step = rng.randrange(1 << 16)
+    await env.write_step(first_step)
+
+    # Probe charge, and traffic of 256-entry lists with random, striped and
+    # hot targets. The hot lists hit the four neurons of the first probe
+    # group in the slots that are not read.
+    burst_first = 4 * rng.randrange(0, 480)
+    groups = probe_groups(rng, burst_first)
+    space = SynapseSpace(rng, start=2000)
+    lists = probe_lists(rng, space, groups, burst_first, burst_slot_offset=12)
+    early = (1, 2, 3, 4, 5, 6, 7, 8)
+    for axon in range(8):
+        for first_axon, delays in ((10, early + (16,)), (20, early), (30, early + (16,))):
+            if axon % 3 == 2:
+                entries = [(groups[0] + i % 4, rng.choice(delays), rng.randint(-128, 127)) for i in range(256)]
+            else:
+                make = striped_entries if axon % 3 else random_entries
+                entries = make(rng, 256, delays=delays)
+            lists[first_axon + axon] = (space.take(256), entries)
+    await env.load_lists(lists)
+    env.send_events([(0, first_step - 1), (1, first_step - 1)])
+    await env.wait_idle()
+
+    reader = RingReader(env)
+    model = env.model
+
+    def exact(slot, neuron):
+        return {model.ring_value(slot, neuron)}
+
+    reader.own()
+
+    # Idle, every slot
+    for index in range(48):
+        address, size = probe_address(rng, index, index % pm.NUM_SLOTS, groups)
+        await reader.one_beat(address, size, exact, f"idle read {index} at {address:#07x}", "idle")
+        await wait_cycles(env, rng.randint(0, 4))
+
+    # Saturated accumulation into slots N+1 to N+8 and held aside for N+16.
+    # Slot N and slots N+9 to N+15 do not change, and N+16 must not show.
+    # Every fourth read goes to a hot word in a slot being added to, and must
+    # return one of the values the slot takes in dispatch order.
+    hot = range(groups[0], groups[0] + 4)
+    history = {(slot, neuron): {model.ring_value(slot, neuron)} for slot in range(pm.NUM_SLOTS) for neuron in hot}
+
+    def add_and_record(contribution, add=model.add):
+        add(contribution)
+        if contribution.neuron in hot and contribution.due != (model.step + pm.NUM_SLOTS) & pm.STEP_MASK:
+            key = (contribution.due % pm.NUM_SLOTS, contribution.neuron)
+            history[key].add(model.ring_value(*key))
+
+    def moved(slot, neuron):
+        return history[(slot, neuron)]
+
+    model.add = add_and_record
+    await env.enable(False)
+    env.send_events([(10 + rng.randrange(8), first_step) for _ in range(160)])
+    await wait_cycles(env, 40)
+    await env.enable(True)
+    await wait_cycles(env, 30)
+    static = [first_step % 16] + [(first_step + offset) % 16 for offset in range(9, 16)]
+    moving = [(first_step + offset) % 16 for offset in range(1, 9)]
+    index = 0
+    writes = {"on": False, "count": 0}
+    writer = None
+    while not env.events.idle() and index < 128:
+        # Table writes run beside reads 32 to 63 and 96 to 127
+        writes["on"] = index // 32 % 2 == 1
+        if writes["on"] and writer is None:
+            writer = cocotb.start_soon(reader.write_axons(4000, writes))
+        elif not writes["on"] and writer is not None:
+            await writer
+            writer = None
+        condition = "accum_writes" if writes["on"] else "accum"
+        if index % 4 == 3:
+            address, size = probe_address(rng, index, rng.choice(moving), [groups[0]])
+            allowed = moved
+        else:
+            address, size = probe_address(rng, index, rng.choice(static), groups)
+            allowed = exact
+        note = f"read {index} under accumulation at {address:#07x}"
+        await reader.one_beat(address, size, allowed, note, condition)
+        cover_traffic("ring_read_in_accumulation")
+        index += 1
+        await wait_cycles(env, rng.randint(0, 3))
+    writes["on"] = False
+    if writer is not None:
+        await writer
+    env.check(index >= 64, f"only {index} reads under accumulation")
+    env.log.info("%d axon table writes beside the reads under accumulation", writes["count"])
+    await env.wait_idle()
+    del model.add
+    changed = sum(len(values) > 1 for key, values in history.items() if key[0] in moving)
+    env.check(changed == 4 * len(moving), f"only {changed} hot words changed under accumulation")
+
+    # Three phases with accumulation for later slots. Slot N is being cleared,
+    # so a read of it returns its charge or the charge held aside for N+16.
+    # The third phase takes delay 16 as well, and slot N is not read in it.
+    for round_index, first_axon in enumerate((20, 20, 30)):
+        step = env.model.step
+        cleared_slot = step % 16
+        before = env.model.ring[cleared_slot].copy()
+        held = env.model.held.copy()
+
+        def either(slot, neuron, before=before, held=held):
+            return {int(before[neuron]), int(held[neuron])}
+
+        static = [(step + offset) % 16 for offset in range(9, 16)]
+        if round_index < 2:
+            static.append(cleared_slot)
+
+        await env.enable(False)
+        env.send_events([(first_axon + rng.randrange(8), step) for _ in range(64)])
+        await wait_cycles(env, 40)
+        await env.enable(True)
+        await wait_cycles(env, 200)
+        handshake_task = cocotb.start_soon(env.barrier.step())
+        await env.wait_status("PHASE")
+        phase = {"running": True}
+
+        async def watch_phase():
+            mask = env.regs.field("STATUS", "PHASE")
+            while (await env.read_reg("STATUS")) & mask:
+                pass
+            phase["running"] = False
+
+        watcher = cocotb.start_soon(watch_phase())
+        cover_traffic("ring_read_in_phase")
+
+        # 32 beats of 8 bytes first, or 24 beats of 2 bytes after 200 cycles
+        burst_slot = (first_step + 12) % 16
+        if round_index == 0:
+            length, size, burst_start = 32, 3, burst_first
+        elif round_index == 1:
+            length, size, burst_start = 24, 1, burst_first + 2 * rng.randrange(40)
+            start = env.cycle
+            while phase["running"] and env.cycle - start < 200:
+                await wait_cycles(env, 1)
+        if round_index < 2:
+            env.check(phase["running"], f"phase {round_index} ended before its ring burst")
+            note = f"burst of {length} beats of {1 << size} bytes in phase {round_index}"
+            total, first = await reader.burst(ring_address(burst_slot, burst_start), length, size, exact, note)
+            env.log.info("%s: first beat after %s cycles, last after %s", note, first, total)
+            env.check(total is not None and total <= 8 * length + 200, f"{note} took {total} cycles")
+
+        index = 0
+        while phase["running"]:
+            slot = rng.choice(static)
+            address, size = probe_address(rng, index, slot, groups)
+            candidates = either if slot == cleared_slot else exact
+            await reader.one_beat(address, size, candidates, f"read {index} in phase {round_index}", "phase")
+            index += 1
+            await wait_cycles(env, rng.randint(0, 3))
+        env.check(index >= 4, f"only {index} one-beat reads in phase {round_index}")
+        env.check(not env.events.idle(), f"event source ran dry during phase {round_index}")
+        await watcher
+        await handshake_task
+        await env.wait_idle()
+
+    reader.release()
+    reader.report()
+    await env.check_all(neurons=ALL, ring_neurons=ALL)
+    await env.finish()
+
+
+@cocotb.test()
+async def step_ring_read_in_sweep(dut):
+    env = PbEnv(dut)
+    rng = env.random
+    await env.start(profiles={p: TRANSPARENT for p in range(16)})
+    burst_first = 4 * rng.randrange(0, 480)
+    groups = probe_groups(rng, burst_first)
+    space = SynapseSpace(rng, start=9000)
+    await env.load_lists(probe_lists(rng, space, groups, burst_first, burst_slot_offset=12))
+    reader = RingReader(env)
+    def zero(slot, neuron):
+        return {0}
+
+    earliest = SWEEP_CYCLES - SWEEP_SLACK[0]
+
+    for round_index in range(2):
+        step = env.model.step
+        env.send_events([(0, step - 1), (1, step - 1)])
+        await env.wait_idle()
+        await env.check_ring(slots=range(pm.NUM_SLOTS), neurons=groups[:2])
+
+        # Every word read holds charge when the reset comes
+        await env.reset(wait_sweep=False)
+        released = get_sim_time("ps")
+        reader.own()
+        reader.accepted.clear()
+        if round_index == 0:
+            # Offered from the first cycle after reset
+            address = ring_address(rng.randrange(pm.NUM_SLOTS), rng.choice(groups))
+            note = f"one-beat read at {address:#07x} in the sweep"
+            read = cocotb.start_soon(reader.one_beat(address, 3, zero, note))
+        else:
+            await wait_cycles(env, rng.randint(10, 40))
+            address = ring_address(12, burst_first)
+            note = f"burst of 16 beats at {address:#07x} in the sweep"
+            read = cocotb.start_soon(reader.burst(address, 16, 3, zero, note))
+        await reader.accepted.wait()
+        status = await env.read_reg("STATUS")
+        await read
+        env.check(status & env.regs.field("STATUS", "SWEEP_BUSY"), f"{note}: STATUS {status:#x} after AR, no sweep")
+
+        if reader.first_time is None:
+            break
+
+        # Cycles numbered from 1, the first cycle after reset
+        answered = (reader.first_time - released + CLOCK_PS // 2) // CLOCK_PS
+        env.log.info("%s: first RVALID in cycle %d after reset", note, answered)
+        env.check(answered >= earliest, f"{note}: RVALID in cycle {answered} after reset, before the sweep ended")
+        cover_traffic("ring_read_in_sweep")
+        reader.release()
+        await env.enable(True)
+
+    await env.check_ring(neurons=range(pm.NUM_NEURONS))
     await env.finish()
 
 
