@@ -111,6 +111,49 @@ A rise while done raises ``step_req`` again in the cycle ``step_done`` rises
 after an early drop, and expects a second step once ``step_done`` has
 fallen. Both set ERROR.STEP_PROTOCOL in the model.
 
+Ring reads under traffic
+------------------------
+
+The ring read tests drive the AXI4 read channels themselves, so that each
+cycle is known. Cycle 0 is the cycle whose closing edge samples ARVALID and
+ARREADY high, and RREADY is held high from before the AR handshake until the
+read is complete. The specification bounds a one-beat read with nothing else
+outstanding by RVALID high in cycle 17, so every such read must show RVALID
+by the 17th edge after the handshake, and RVALID must be low at the edge
+after the last beat. A beat must carry RRESP OKAY, RLAST on the last beat
+and the RID of the request.
+
+A ring read may return the slot content of any cycle between the address and
+the data, so the tests read slots whose expected value is known whatever
+that cycle is. The cases are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Slot read
+     - Allowed value of each neuron
+   * - No contribution due to it in flight
+     - The model's charge, exactly
+   * - Slot N during its phase, with no delay-16 traffic
+     - The charge before the phase or the charge held aside for N+16 when
+       the phase began
+   * - Slot being added to
+     - Any value the model's slot takes in dispatch order, from the start of
+       the traffic to its end
+   * - Any slot during a sweep
+     - Zero
+
+The third case cannot tell a value that was already stale when the address
+was accepted, so it checks only that a read never returns a torn or foreign
+value. The tests log each condition's worst latency as a ``FIGURE`` line and
+the number of reads at each latency.
+
+A read offered during the sweep after reset must wait for the sweep's end.
+Its first RVALID may therefore not come before cycle 124 after the reset,
+which is the 128 cycles of the specification less the slack the register
+tests allow for SWEEP_BUSY.
+
 Reference model
 ===============
 
@@ -239,6 +282,22 @@ phase updates every neuron, and run the barrier model. They are listed below.
        values within 8 x 256 + 200 cycles, and accumulation over the phase
        must hold 2 per cycle.
      - ring_read_in_phase
+   * - ``step_ring_read_latency``
+     - One-beat ring reads of 1, 2, 4 and 8 bytes at probe neurons of every
+       bank, with RREADY high and no other read outstanding: 48 while idle,
+       up to 128 under saturated accumulation (random, striped and hot
+       lists), half of them beside four-beat axon table writes, and the
+       rest of three phases with accumulation for later slots. Bursts of 32
+       beats of 8 bytes and 24 beats of 2 bytes in the first two phases.
+       RVALID must be high within 17 cycles of the AR handshake, and each
+       read is checked as section 1.5 states.
+     - ring_read_in_accumulation, ring_read_in_phase
+   * - ``step_ring_read_in_sweep``
+     - A one-beat ring read offered from the first cycle after a reset, and
+       a 16-beat burst offered during the sweep after a second reset, both
+       over charged words. Every beat must be zero, and no RVALID may come
+       before cycle 124 after the reset.
+     - ring_read_in_sweep
    * - ``step_protocol_and_step_writes``
      - STEP write while idle, STEP write while a step is in progress, an
        event tagged N-1 after the drain, early drop, rise while done, a
@@ -386,8 +445,9 @@ test logs the bins still missing. The points are listed below.
        seen set
    * - ``top.traffic``
      - list alignments 0 to 3, a list of 4,095 entries, quiet step, step with
-       spikes, egress backpressure, ring read during a phase, pending profile
-       commit, reset in mid-traffic
+       spikes, egress backpressure, ring read under accumulation, during a
+       phase and during a sweep, pending profile commit, reset in
+       mid-traffic
 
 Results
 =======
@@ -411,8 +471,8 @@ below. Seeds 2 and 3 were also run in the simulator with the same outcome.
      - 45 s
      - 47 s
    * - ``top_step``
-     - 15
-     - 15
+     - 17
+     - 17
      - 191 s
      - 158 s
    * - ``top_perf``
@@ -465,6 +525,45 @@ The measured figures of seed 1 are listed below. The ranges over seeds 1 to
    * - ``phase_hot_neuron_alternating_per_cycle``
      - 0.998
      - reported only
+
+The run times of ``top_step`` are those measured before the two ring read
+tests were added. With them, cocotb gave 118 s of test time in the simulator
+and 96 s in Verilator.
+
+The ring read latency measured by ``step_ring_read_latency`` (``make test
+SUITE=top_step``) is listed below, as cycles from the AR handshake to RVALID
+of one-beat reads. The two simulators gave the same figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 24 24
+
+   * - Condition
+     - Reads
+     - Worst (seed 1)
+     - Bound
+   * - Idle
+     - 48
+     - 10
+     - 17
+   * - Saturated accumulation
+     - 64
+     - 17
+     - 17
+   * - Saturated accumulation and table writes
+     - 64
+     - 17
+     - 17
+   * - Neuron phase with accumulation for later slots
+     - 53
+     - 17
+     - 17
+
+Under traffic, 172 of the 181 reads took exactly 17 cycles, so the design
+meets the bound with no cycle to spare. The 32-beat burst of 8-byte beats in
+a phase took 265 cycles to its last beat (17 + 8 x 31), and the 24-beat burst
+of 2-byte beats took 60. Reads offered during the sweep after reset had
+their first RVALID in cycle 136 after the reset, with zero data.
 
 Every bin of the four cover points is hit by at least one of the three
 suites. No single suite hits them all.
