@@ -510,6 +510,32 @@ class RingReader:
             figure(self.env, f"ring_read_worst_{condition}", max(latencies))
 
 
+class DueHistory:
+    """Every value the model gives the charge of chosen neurons due at
+    chosen steps, in dispatch order, from the call of watch() on."""
+
+    def __init__(self, model):
+        self.model = model
+        self.values = {}
+        model.add = self._add
+
+    def watch(self, due, neurons):
+        for neuron in neurons:
+            self.values[(due & pm.STEP_MASK, neuron)] = {self.model.ring_due(due, neuron)}
+
+    def allowed(self, due, neuron):
+        return self.values[(due & pm.STEP_MASK, neuron)]
+
+    def _add(self, contribution):
+        type(self.model).add(self.model, contribution)
+        key = (contribution.due, contribution.neuron)
+        if key in self.values:
+            self.values[key].add(self.model.ring_due(*key))
+
+    def close(self):
+        del self.model.add
+
+
 def probe_lists(rng, space, groups, burst_first, burst_slot_offset, tag_delay=1):
     """Charge in every slot of the probe neurons and in one slot of a run of
     128 neurons, from events tagged N-1. Every weight is non-zero, so a
@@ -575,18 +601,13 @@ async def step_ring_read_latency(dut):
     # Every fourth read goes to a hot word in a slot being added to, and must
     # return one of the values the slot takes in dispatch order.
     hot = range(groups[0], groups[0] + 4)
-    history = {(slot, neuron): {model.ring_value(slot, neuron)} for slot in range(pm.NUM_SLOTS) for neuron in hot}
-
-    def add_and_record(contribution, add=model.add):
-        add(contribution)
-        if contribution.neuron in hot and contribution.due != (model.step + pm.NUM_SLOTS) & pm.STEP_MASK:
-            key = (contribution.due % pm.NUM_SLOTS, contribution.neuron)
-            history[key].add(model.ring_value(*key))
+    history = DueHistory(model)
+    for offset in range(1, 9):
+        history.watch(first_step + offset, hot)
 
     def moved(slot, neuron):
-        return history[(slot, neuron)]
+        return history.allowed(first_step + (slot - first_step) % pm.NUM_SLOTS, neuron)
 
-    model.add = add_and_record
     await env.enable(False)
     env.send_events([(10 + rng.randrange(8), first_step) for _ in range(160)])
     await wait_cycles(env, 40)
@@ -623,25 +644,23 @@ async def step_ring_read_latency(dut):
     env.check(index >= 64, f"only {index} reads under accumulation")
     env.log.info("%d axon table writes beside the reads under accumulation", writes["count"])
     await env.wait_idle()
-    del model.add
-    changed = sum(len(values) > 1 for key, values in history.items() if key[0] in moving)
+    changed = sum(len(values) > 1 for values in history.values.values())
     env.check(changed == 4 * len(moving), f"only {changed} hot words changed under accumulation")
 
     # Three phases with accumulation for later slots. Slot N is being cleared,
-    # so a read of it returns its charge or the charge held aside for N+16.
-    # The third phase takes delay 16 as well, and slot N is not read in it.
+    # so a read of it returns its charge before the phase or a value of the
+    # charge due at N+16, which only the third phase adds to.
+    probes = [group + lane for group in groups for lane in range(4)]
     for round_index, first_axon in enumerate((20, 20, 30)):
         step = env.model.step
         cleared_slot = step % 16
         before = env.model.ring[cleared_slot].copy()
-        held = env.model.held.copy()
+        history.watch(step + pm.NUM_SLOTS, probes)
 
-        def either(slot, neuron, before=before, held=held):
-            return {int(before[neuron]), int(held[neuron])}
+        def either(slot, neuron, before=before, due=step + pm.NUM_SLOTS):
+            return {int(before[neuron])} | history.allowed(due, neuron)
 
         static = [(step + offset) % 16 for offset in range(9, 16)]
-        if round_index < 2:
-            static.append(cleared_slot)
 
         await env.enable(False)
         env.send_events([(first_axon + rng.randrange(8), step) for _ in range(64)])
@@ -677,11 +696,16 @@ async def step_ring_read_latency(dut):
             env.log.info("%s: first beat after %s cycles, last after %s", note, first, total)
             env.check(total is not None and total <= 8 * length + 200, f"{note} took {total} cycles")
 
+        # Every third read goes to slot N, half of those to the hot words
         index = 0
         while phase["running"]:
-            slot = rng.choice(static)
-            address, size = probe_address(rng, index, slot, groups)
-            candidates = either if slot == cleared_slot else exact
+            if index % 3 == 2:
+                read_groups = [groups[0]] if index % 2 else groups
+                address, size = probe_address(rng, index, cleared_slot, read_groups)
+                candidates = either
+            else:
+                address, size = probe_address(rng, index, rng.choice(static), groups)
+                candidates = exact
             await reader.one_beat(address, size, candidates, f"read {index} in phase {round_index}", "phase")
             index += 1
             await wait_cycles(env, rng.randint(0, 3))
@@ -691,6 +715,7 @@ async def step_ring_read_latency(dut):
         await handshake_task
         await env.wait_idle()
 
+    history.close()
     reader.release()
     reader.report()
     await env.check_all(neurons=ALL, ring_neurons=ALL)
