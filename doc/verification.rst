@@ -117,7 +117,7 @@ Ring reads under traffic
 The ring read tests drive the AXI4 read channels themselves, so that each
 cycle is known. Cycle 0 is the cycle whose closing edge samples ARVALID and
 ARREADY high, and RREADY is held high from before the AR handshake until the
-read is complete. The specification bounds a one-beat read with nothing else
+read is complete. The specification bounds a one-beat read with no other read
 outstanding by RVALID high in cycle 17, so every such read must show RVALID
 by the 17th edge after the handshake, and RVALID must be low at the edge
 after the last beat. A beat must carry RRESP OKAY, RLAST on the last beat
@@ -135,19 +135,19 @@ that cycle is. The cases are listed below.
      - Allowed value of each neuron
    * - No contribution due to it in flight
      - The model's charge, exactly
-   * - Slot N during its phase, with no delay-16 traffic
-     - The charge before the phase or the charge held aside for N+16 when
-       the phase began
    * - Slot being added to
      - Any value the model's slot takes in dispatch order, from the start of
-       the traffic to its end
+       the traffic to the read's check
+   * - Slot N during its phase
+     - The charge before the phase, or any value the charge due at N+16
+       takes in dispatch order
    * - Any slot during a sweep
      - Zero
 
-The third case cannot tell a value that was already stale when the address
-was accepted, so it checks only that a read never returns a torn or foreign
-value. The tests log each condition's worst latency as a ``FIGURE`` line and
-the number of reads at each latency.
+The second and third cases cannot tell a value that was already stale when
+the address was accepted, so they check only that a read never returns a
+torn or foreign value. The tests log each condition's worst latency as a
+``FIGURE`` line and the number of reads at each latency.
 
 A read offered during the sweep after reset must wait for the sweep's end.
 Its first RVALID may therefore not come before cycle 124 after the reset,
@@ -287,8 +287,10 @@ phase updates every neuron, and run the barrier model. They are listed below.
        bank, with RREADY high and no other read outstanding: 48 while idle,
        up to 128 under saturated accumulation (random, striped and hot
        lists), half of them beside four-beat axon table writes, and the
-       rest of three phases with accumulation for later slots. Bursts of 32
-       beats of 8 bytes and 24 beats of 2 bytes in the first two phases.
+       rest of three phases with accumulation for later slots, a third of
+       them of slot N, which the third phase also adds delay-16 charge to.
+       Bursts of 32 beats of 8 bytes and 24 beats of 2 bytes in the first
+       two phases.
        RVALID must be high within 17 cycles of the AR handshake, and each
        read is checked as section 1.5 states.
      - ring_read_in_accumulation, ring_read_in_phase
@@ -527,8 +529,8 @@ The measured figures of seed 1 are listed below. The ranges over seeds 1 to
      - reported only
 
 The run times of ``top_step`` are those measured before the two ring read
-tests were added. With them, cocotb gave 118 s of test time in the simulator
-and 96 s in Verilator.
+tests were added. With them, cocotb gave 137 s of test time in the simulator
+and 118 s in Verilator.
 
 The ring read latency measured by ``step_ring_read_latency`` (``make test
 SUITE=top_step``) is listed below, as cycles from the AR handshake to RVALID
@@ -555,12 +557,13 @@ of one-beat reads. The two simulators gave the same figures.
      - 17
      - 17
    * - Neuron phase with accumulation for later slots
-     - 53
+     - 54
      - 17
      - 17
 
-Under traffic, 172 of the 181 reads took exactly 17 cycles, so the design
-meets the bound with no cycle to spare. The 32-beat burst of 8-byte beats in
+Under traffic, 167 of the 182 reads took exactly 17 cycles, so the design
+meets the bound with no cycle to spare. Seeds 2 and 3 gave the same worst
+figures. The 32-beat burst of 8-byte beats in
 a phase took 265 cycles to its last beat (17 + 8 x 31), and the 24-beat burst
 of 2-byte beats took 60. Reads offered during the sweep after reset had
 their first RVALID in cycle 136 after the reset, with zero data.
