@@ -39,10 +39,10 @@ set_input_delay -clock clk -max $port_max_delay [get_ports rst_n]
 set_input_delay -clock clk -min $port_min_delay [get_ports rst_n]
 
 # The reset net reaches every control flop with no buffer tree until
-# placement, so its recovery and removal times mean nothing before then. Its
-# paths are cut until the layout sets PB_TIME_RESET=1 once the tree is built.
-# The cut also covers rst_n to s_axis_evt_tready, which the ingress gates
-# with the reset.
+# placement, so its recovery and removal times mean nothing before then, and
+# its paths are cut. The layout takes the cut back at the clock tree step,
+# after the tree of the reset is built, and PB_TIME_RESET=1 leaves it out for
+# a timing run on a placed or routed netlist.
 if {![info exists ::env(PB_TIME_RESET)] || $::env(PB_TIME_RESET) != 1} {
   set_false_path -from [get_ports rst_n]
 }
