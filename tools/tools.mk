@@ -195,3 +195,8 @@ synth-netlist:
 	@grep -h 'FLOW-040' $(SYNTH_DIR)/synth.log
 	@cat $(SYNTH_DIR)/results.rpt $(SYNTH_DIR)/macros.rpt $(SYNTH_DIR)/units.rpt
 	@head -n $(SYNTH_PATHS) $(SYNTH_DIR)/endpoints.rpt
+
+# ============================================================================
+# Layout
+# ============================================================================
+include $(ROOT)/tools/pnr.mk
