@@ -20,7 +20,7 @@ set table_channel  8.0
 set back_gap       2.0
 set ring_pitch     34.68
 set bank_channel   24.0
-set bank_pitch     51.0
+set bank_pitch     51.12
 set router_width   56.0
 
 # Instance names hold brackets, which are escaped in the database
