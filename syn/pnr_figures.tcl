@@ -2,10 +2,11 @@
 # pnr_figures.tcl : routed figures by corner, for the layout report
 # ============================================================================
 
-set figures_file [open $::env(REPORTS_DIR)/6_pnr_figures.rpt w]
+# The flow sources this file within a proc, so the report channel is global
+set ::pnr_figures [open $::env(REPORTS_DIR)/6_pnr_figures.rpt w]
 
 proc put_figure {name value} {
-  puts $::figures_file [format "%-28s %s" $name $value]
+  puts $::pnr_figures [format "%-28s %s" $name $value]
 }
 
 # Worst slack and total negative slack of one corner
@@ -106,4 +107,4 @@ put_figure macro_area_um2 [format %.0f $macro_area]
 put_figure utilization_pct [format %.1f [expr {100.0 * ($cell_area + $macro_area) / $core_area}]]
 put_figure cell_density_pct [format %.1f [expr {100.0 * $cell_area / ($core_area - $macro_area)}]]
 
-close $figures_file
+close $::pnr_figures

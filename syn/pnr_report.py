@@ -57,6 +57,16 @@ def count_drc(path):
                if line.startswith("violation type:"))
 
 
+# The router's last count in its log must agree with its report
+def router_count(path):
+    if not path.is_file():
+        raise ReportError(f"missing log {path}")
+    counts = re.findall(r"Number of violations = (\d+)", path.read_text(errors="replace"))
+    if not counts:
+        raise ReportError(f"{path}: no violation count")
+    return int(counts[-1])
+
+
 def reset_exceptions(path):
     if not path.is_file():
         raise ReportError(f"missing constraints {path}")
@@ -94,6 +104,9 @@ def main():
     try:
         figures = read_figures(reports / "6_pnr_figures.rpt")
         drc = count_drc(reports / "5_route_drc.rpt")
+        logged = router_count(logs / "5_2_route.log")
+        if logged != drc:
+            raise ReportError(f"the router logged {logged} violations and reported {drc}")
         exceptions = reset_exceptions(results / "6_final.sdc")
         stages = stage_times(logs)
     except ReportError as error:
