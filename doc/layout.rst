@@ -161,8 +161,8 @@ The cells include 16,624 buffers and 4,759 inverters added by timing repair.
 Of the buffers, 11,733 were inserted for hold (6,783 at the clock tree step
 and 4,950 after global routing). 3,155 of them are on paths from input
 ports, whose minimum delay of 40 ps is referred to the clock at the port,
-while the flops see the clock 270 ps to 420 ps later. The rest are on paths
-between registers and have not been analysed. The whole flow took 6 min 24 s
+while the flops see the clock 270 ps to 420 ps later. The rest are on
+internal paths, whose causes have not been analysed. The whole flow took 6 min 24 s
 of wall time on 4 cores and at most 2.8 GB.
 
 Limits
