@@ -49,12 +49,19 @@ def read_figures(path):
     return figures
 
 
-# The router writes one block per violation, each opened by a type line
+# The router writes one block of three lines per violation
+DRC_LINE = re.compile(r"violation type: |\tsrcs: |\tbbox = ")
+
+
 def count_drc(path):
     if not path.is_file():
         raise ReportError(f"missing report {path}")
-    return sum(1 for line in path.read_text().splitlines()
-               if line.startswith("violation type:"))
+    count = 0
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if not DRC_LINE.match(line):
+            raise ReportError(f"{path}:{number}: cannot parse '{line}'")
+        count += line.startswith("violation type:")
+    return count
 
 
 # The router's last count in its log must agree with its report
