@@ -12,8 +12,8 @@
 set table_width    20.33
 set table_height   166.6
 set ring_width     8.36
-set ring_height    33.6
 set state_height   84.0
+set core_top       395.0
 
 set margin         6.0
 set table_channel  8.0
@@ -22,6 +22,11 @@ set ring_pitch     34.68
 set bank_channel   24.0
 set bank_pitch     51.12
 set router_width   56.0
+
+# The bank pitch is a multiple of 0.144 um, the common multiple of the M3 and
+# M5 track pitches, so that every bank's pins meet the tracks as bank 0's do.
+# At 51 um the pins of alternate columns lay over an M5 track, and the router
+# left thousands of M4 violations there.
 
 # Instance names hold brackets, which are escaped in the database
 proc place {name x y orientation} {
@@ -35,7 +40,7 @@ proc place {name x y orientation} {
 # One row of 13 at the bottom of the core for synapse bank 0 and one at the
 # top for bank 1. The fetch logic sits in the band between the rows and in
 # the channels, and the axon macros face the router band at the row ends.
-set top_row [expr {395.0 - 1.0 - $table_height}]
+set top_row [expr {$core_top - 1.0 - $table_height}]
 
 foreach {row y} [list 0 $margin 1 $top_row] {
   set names {}
