@@ -162,8 +162,9 @@ Of the buffers, 11,733 were inserted for hold (6,783 at the clock tree step
 and 4,950 after global routing). 3,155 of them are on paths from input
 ports, whose minimum delay of 40 ps is referred to the clock at the port,
 while the flops see the clock 270 ps to 420 ps later. The rest are on
-internal paths, whose causes have not been analysed. The whole flow took 6 min 24 s
-of wall time on 4 cores and at most 2.8 GB.
+internal paths, whose causes have not been analysed. The whole flow took
+about 6 minutes of wall time on 4 cores (6 min 4 s and 6 min 24 s in two
+runs on a loaded machine) and at most 2.9 GB.
 
 Limits
 ======
