@@ -10,8 +10,9 @@ Findings
 The plan of the block was reviewed against the requirements before any RTL
 was written, by working concrete cases through it: operations that meet on
 the same state, full queues, errors and resets in mid-operation, and the
-budgets. Each fault that could be shown with a failing case is listed below
-with the fix made to the plan and the test or run that covers it.
+budgets. The RTL was later reviewed in the same way ahead of layout (rows 9
+to 14). Each fault that could be shown with a failing case is listed below
+with the fix made and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -99,6 +100,62 @@ with the fix made to the plan and the test or run that covers it.
        committed by the high write. A commit that falls inside a phase waits
        for its end, and the next phase waits for the commit.
      - ``top_regs``: ``test_profile_commit_atomic``
+   * - 9
+     - A ring read request leaves the table port's arbiter, decides the
+       bank's read grant and accumulate issue, and sets the router's head
+       registers through the pop count in the same cycle. The path spans
+       three units with about 50 ps to spare before layout wires.
+     - timing
+     - Each bank takes the request into a two-entry read buffer, so the
+       grant comes from buffer room and the issue decision sees bank flops
+       only. The oldest read still issues within eight cycles, and a
+       one-beat ring read returns its data within 17 cycles of its address.
+     - ``make synth``; ``unit_ring_bank``: ``test_ring_reads``; ``top_step``:
+       ``step_ring_read_latency``; ring bank checker
+       ``a_issue_within_eight``
+   * - 10
+     - A STEP write passes from the register file through the sequencer's
+       bypass into the ingress, the banks and the egress in one cycle, and
+       the sequencer state reaches the router through the bank's issue
+       decision.
+     - timing
+     - N is loaded from its register only, so every unit sees the written
+       value in the same later cycle, which the specification states. A
+       STEP read right after the write returns the written value.
+     - ``make synth``; ``top_step``: ``step_write_boundary``; ``top_regs``:
+       ``test_step_write``; step proof ``a_step_write_lands``
+   * - 11
+     - ``s_axis_evt_tready`` and the AXI4 readies are gated with ``rst_n``,
+       so output ports are combinational functions of the asynchronous
+       reset and the constraints must cut those paths.
+     - timing, reset
+     - Every ready comes from a flop that is low in reset and is set by the
+       first clock edge after it. A transfer offered in the first cycle
+       after reset waits one cycle and completes normally.
+     - ``top_reset``, ``top_reset_x``: ``test_first_cycle_after_reset``,
+       ``test_reset_in_first_cycle``; ``make pnr`` (reset timed, no cut on
+       ``rst_n``)
+   * - 12
+     - An APB write whose setup phase falls in reset completes after reset
+       with PSLVERR low and stale PRDATA and has no effect, so software is
+       told that the write happened.
+     - lost write
+     - Such an access phase is answered with PSLVERR high and PRDATA zero,
+       and has no effect.
+     - ``top_reset``: ``test_reset_apb_write_held``,
+       ``test_reset_apb_read_held``, ``test_reset_apb_commit_held``
+   * - 13
+     - Two RTL files differ from the formatter's output, and no check finds
+       it.
+     - style
+     - Every SystemVerilog file is formatted, and ``make lint`` fails on a
+       file out of format.
+     - ``make lint``
+   * - 14
+     - A result in the README has no make target beside its figure.
+     - documentation
+     - The target is named.
+     - not applicable
 
 Points worked through and found sound
 =====================================
