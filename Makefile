@@ -108,6 +108,11 @@ MUTANT_UNITS ?= common ingress syn_fetch bank_router ring_bank neuron_lane spike
 mutants:
 	$(PYTHON) mutants/run.py -j $(JOBS) $(foreach unit,$(MUTANT_UNITS),--unit $(unit))
 
+# Equivalence proofs of the mutants that survive every test, outside CI
+.PHONY: mutants-equiv
+mutants-equiv:
+	$(PYTHON) mutants/equiv.py -j $(JOBS)
+
 # ============================================================================
 # Coverage
 # ============================================================================
