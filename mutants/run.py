@@ -17,6 +17,9 @@ TABLE = ROOT / "mutants" / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
 RESULT = re.compile(r"^(PASS|FAIL|XFAIL|XPASS)\s+\S+\s+(\S+)\s*(.*)$")
 
+# Rows whose test starts with one of these run their whole suite and may survive
+SURVIVORS = ("waived", "equivalent")
+
 
 def copy_tree(target):
     if target.exists():
@@ -44,7 +47,7 @@ def apply(row, tree):
 
 
 def select_test(row, tree):
-    if not row["test"] or row["test"].startswith("waived"):
+    if not row["test"] or row["test"].startswith(SURVIVORS):
         return
     suite = tree / "dv" / "suites" / f"{row['suite']}.toml"
     text = re.sub(r"(?m)^testcases\s*=.*\n", "", suite.read_text())
@@ -93,7 +96,7 @@ def main():
         jobs = [pool.submit(run_one, row, args.python) for row in rows]
         for job in concurrent.futures.as_completed(jobs):
             row, verdict, detail = job.result()
-            waived = row["test"].startswith("waived")
+            waived = row["test"].startswith(SURVIVORS)
             if verdict == "KILLED" or (verdict == "SURVIVED" and waived):
                 killed += 1
                 status = "PASS"
