@@ -469,6 +469,55 @@ The measured figures of seed 1 are listed below. The ranges over seeds 1 to
 Every bin of the four cover points is hit by at least one of the three
 suites. No single suite hits them all.
 
+Mutants
+=======
+
+The mutant table ``mutants/mutants.tsv`` holds 30 one-line faults of the RTL,
+each with the test that must catch it. ``make mutants`` applies every fault
+to its own copy of the repository and runs its test in the simulator, and a
+fault counts only when that test fails. Two faults survive every test of
+their suite, and ``make mutants-equiv`` proves them equivalent to the RTL
+with eqy. It runs outside CI.
+
+The two proofs are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 34 40 18
+
+   * - Mutant
+     - Design under proof
+     - Reason for equivalence
+     - Run time
+   * - m05
+     - ``pb_syn_fetch`` at full size, row banks as a black box
+     - The extra pass of the end-of-list check reads a fifth entry, which no
+       row has. It can only flag a row whose offset and count reach past
+       entry 3, and the requester never issues one.
+     - about 3 min
+   * - m20
+     - ``pb_neuron_lane`` and its state macro, ``PB_SMALL`` (8 words)
+     - The padding bits above the odd state are written as ones, and every
+       read of the macro, the table port's included, masks them.
+     - about 1 min
+
+Each proof is unbounded. eqy splits the two designs at the signals whose
+names match and proves every part by SAT-based induction of at most three
+cycles, where an undefined value of the RTL is a don't care. For m05 the
+undefined entry that the mutant reads is made free before any optimization,
+so the proof holds whatever that entry returns. The packer alone is then not
+equivalent, so the requester's issue logic and the packer's first stage are
+left unmatched and proved as one with the requester's list state. For m20
+the macro model is mapped to flops and split into bits, and only the padding
+bits above the odd state are left unmatched. A proof passes only when every
+part is proved. A difference, an undecided part, an error or a time-out
+(900 s a proof) fails.
+
+``python3 mutants/equiv.py --control`` also runs each proof on a control
+fault on the same path, which must be refuted. For m05 the end-of-list check
+also tests the entry after the list. For m20 the fault is kept and the table
+port's read is left unmasked, so that the padding bits reach a port.
+
 Running
 =======
 
