@@ -479,7 +479,8 @@ fault counts only when that test fails. Two faults survive every test of
 their suite, and ``make mutants-equiv`` proves them equivalent to the RTL
 with eqy. It runs outside CI.
 
-The two proofs are listed below.
+The two proofs are listed below, with the run times of
+``make mutants-equiv`` on two cores.
 
 .. list-table::
    :header-rows: 1
@@ -496,7 +497,8 @@ The two proofs are listed below.
        entry 3, and the requester never issues one.
      - about 3 min
    * - m20
-     - ``pb_neuron_lane`` and its state macro, ``PB_SMALL`` (8 words)
+     - ``pb_neuron_lane`` with the behavioural model of its state macro,
+       ``PB_SMALL`` (8 words)
      - The padding bits above the odd state are written as ones, and every
        read of the macro, the table port's included, masks them.
      - about 1 min
