@@ -16,22 +16,6 @@ and a reason each. None of them is known to corrupt data or hang the block.
 
    * - Item
      - Reason or state
-   * - Layout not run
-     - ``make pnr`` (placement, routing, timing at the slow and fast corners,
-       equivalence of the routed netlist, gate-level simulation from X) has
-       not been built or run. Only ``make synth`` has timed the design, with
-       ideal clocks and wire estimates.
-   * - Hold timing not checked
-     - Synthesis times setup only. Hold is left to the layout flow.
-   * - Reset paths untimed before placement
-     - ``rst_n`` paths, including the reset gating of the event and AXI4
-       readies, are cut in the constraints until the reset net is buffered.
-   * - Narrow timing margin
-     - The worst setup path (table port read issue pointer, ring owner
-       request, bank issue decision, router head select) has about 50 ps of
-       slack at the slow corner in ``make synth``. Registering the ring owner
-       request in the table port would remove it at the cost of one cycle of
-       ring read latency.
    * - Ring read stream during accumulation
      - A continuous ring read burst takes one bank issue cycle in eight, so
        accumulation in a phase drops to about 0.87 per cycle per bank while
@@ -54,8 +38,6 @@ and a reason each. None of them is known to corrupt data or hang the block.
    * - ``step_req`` falling in the first cycle after reset
      - Does not set ERROR.STEP_PROTOCOL, because the sequencer starts from a
        cleared copy of ``step_req``.
-   * - APB access whose setup fell in reset
-     - Completes after reset with no effect, PSLVERR low and stale PRDATA.
    * - Clear slot read
      - The Clear's slot read is not forwarded. It relies on the drain rule,
        which is asserted in the ring bank checker and proved for the
@@ -69,6 +51,35 @@ and a reason each. None of them is known to corrupt data or hang the block.
    * - Reduced-size build
      - The ``PB_SMALL`` build is linted and used by the formal proofs but is
        not simulated.
-   * - Mutants m05 and m20
-     - Waived as equivalent by reasoning (see the mutant table), not proved
-       by an equivalence checker.
+   * - Sequencer pulses through the bank issue decision
+     - The sequencer's step-increment, phase-start, sweep-start and N flops
+       reach the bank router's head and free-count registers through each
+       bank's issue decision, a path across three units (about +470 ps
+       before layout in ``make synth``). Registering them in the banks moves
+       the Clears one cycle against the phase start, which the proofs, the
+       protocol model and the ring bank testbench assume, so it needs its
+       own review.
+   * - Other paths across three units
+     - The bank sweep flag and ENABLE reach the ingress and the table port
+       through the sequencer's dispatch enable, the sequencer state reaches
+       the table port through the ingress axon grant, and a bank Clear
+       reaches the table port through the lane grant, all with more than
+       1 ns of slack before layout. Registering them changes accumulation
+       figures or the phase length.
+   * - Ring read latency bound met without margin
+     - Under traffic almost every one-beat ring read takes exactly the
+       specification's 17 cycles (``make test SUITE=top_step``), so any
+       further stage on the read path breaks the bound. The specification
+       gives no checkable bound for later beats of a burst.
+   * - Wait of a first-cycle transfer
+     - The specification gives no limit on how long a transfer offered in
+       the first cycle after reset waits for its ready. The testbench
+       allows 200 cycles and sees one.
+   * - Mutant m20 proved at reduced size
+     - The equivalence proof of m20 (``make mutants-equiv``) runs at
+       ``PB_SMALL``, on 8 of the 256 state words, with the behavioural macro
+       model.
+   * - Layout checks
+     - The router's own DRC check is the only design rule check, and no LVS
+       is run, because the ASAP7 kit here has no sign-off decks for either.
+       The macros have one Liberty view, which is used at both corners.
