@@ -19,6 +19,7 @@ set options [dict create \
     -effort     medium \
     -threads    1 \
     -paths      10 \
+    -stages     {} \
     -out        {}]
 
 foreach {name value} $argv {
@@ -28,7 +29,7 @@ foreach {name value} $argv {
   dict set options $name $value
 }
 dict for {name value} $options {
-  if {$value eq {} && $name ni {-defines -dont_use}} {
+  if {$value eq {} && $name ni {-defines -dont_use -stages}} {
     error "argument $name is missing"
   }
   set [string range $name 1 end] $value
@@ -95,7 +96,13 @@ read_sdc $sdc
 # ============================================================================
 # Synthesis
 # ============================================================================
-synthesize -effort $effort
+# The inner stages guide the equivalence check and leave the netlist as it is
+set synthesize_options [list -effort $effort]
+if {$stages ne {}} {
+  file delete -force $stages
+  lappend synthesize_options -stages $stages
+}
+synthesize {*}$synthesize_options
 
 write_netlist $out/$top.v
 

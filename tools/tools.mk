@@ -151,6 +151,7 @@ SYNTH_DEFINES   ?= PB_MACROS
 SYNTH_SDC       ?= syn/pb_core.sdc
 SYNTH_THREADS   ?= 2
 SYNTH_PATHS     ?= 10
+SYNTH_STAGES    ?= $(SYNTH_DIR)/stages
 SYNTH_LIB_DIR    = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_LIBS       = $(addprefix $(SYNTH_LIB_DIR)/asap7sc7p5t_, \
                      AO_RVT_SS_nldm_211120.lib.gz \
@@ -188,6 +189,7 @@ synth-netlist:
 	    -macros '$(SYNTH_MACROS)' \
 	    -threads $(SYNTH_THREADS) \
 	    -paths $(SYNTH_PATHS) \
+	    -stages '$(SYNTH_STAGES)' \
 	    -out $(SYNTH_DIR) \
 	    > $(SYNTH_DIR)/synth.log 2>&1 \
 	    || { tail -n 40 $(SYNTH_DIR)/synth.log; exit 1; }
