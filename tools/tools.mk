@@ -12,6 +12,7 @@ TOOLS_NEEDED += poppy verilator gatesyn
 
 # The flow's platform files, where the machine does not set it
 FLOW_HOME ?= /opt/orfs/flow
+export FLOW_HOME
 
 # ============================================================================
 # cocotb
@@ -197,3 +198,8 @@ synth-netlist:
 	@grep -h 'FLOW-040' $(SYNTH_DIR)/synth.log
 	@cat $(SYNTH_DIR)/results.rpt $(SYNTH_DIR)/macros.rpt $(SYNTH_DIR)/units.rpt
 	@head -n $(SYNTH_PATHS) $(SYNTH_DIR)/endpoints.rpt
+
+# ============================================================================
+# Sign-off after layout
+# ============================================================================
+include $(ROOT)/tools/signoff.mk
