@@ -469,9 +469,76 @@ The measured figures of seed 1 are listed below. The ranges over seeds 1 to
 Every bin of the four cover points is hit by at least one of the three
 suites. No single suite hits them all.
 
+Netlist checks
+==============
+
+After layout, ``make pnr-signoff`` checks the synthesized and the routed
+netlists against the RTL in three steps. The target fails if any step fails
+or cannot run, and a missing netlist, verdict or result fails its step.
+
+Equivalence
+-----------
+
+The equivalence checker proves the synthesized netlist and the routed
+netlist equal to the RTL with ``PB_MACROS`` defined. The 98 macros are
+compared at their pins, and the inner stages that the synthesis run writes
+guide the proof. Every power-up state of the netlist must act as one of the
+RTL, and the netlist must agree with the RTL whatever an unknown value in the
+RTL holds. Only a proof passes. A difference and a check that ends without
+an answer both fail.
+
+Netlist simulation
+------------------
+
+The synthesized netlist runs in the simulator of record with the platform's
+standard cell models, without their timing checks, and with simulation
+models of the three macro types in ``dv/gate``. The macro models are written
+from the pin lists of the macros' Liberty and LEF views, so the register file
+has its own read and write clocks, addresses and enables and a write mask. As
+in the RAM wrappers of the RTL, read data is unknown except in the cycle after
+a read, and a read of the word written at the same edge returns unknown
+values. An unknown value on an enable, or on an address or write enable while
+the macro is enabled, ends the run with an error.
+
+The bound checkers are left out of these runs, because they name RTL signals
+that the netlist does not keep, so the testbench sees the netlist at its
+ports alone. Both suites start from unknown values in every register and
+memory. They are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Suite
+     - Test
+     - Checks
+   * - ``gate_step``
+     - ``step_random_run``
+     - ten steps with random profiles, lists and traffic, the spikes of every
+       step, all 2,048 neuron states and every ring slot against the model
+   * - ``gate_reset_x``
+     - ``reset_from_x``
+     - the outputs that must be low in reset, at each of 8 reset cycles; the
+       readies low in the first cycle after reset; every control output known
+       in each of the 400 cycles after reset; IDs and response codes known
+       while their valid is high; a read of ID set up in the first cycle after
+       reset and answered in the second; an AXI4 write and read of one axon;
+       one event beat
+
+The control outputs are ``s_axis_evt_tready``, ``m_axis_spk_tvalid``,
+``s_axi_awready``, ``s_axi_wready``, ``s_axi_arready``, ``s_axi_bvalid``,
+``s_axi_rvalid``, ``s_apb_pready``, ``s_apb_pslverr`` and ``step_done``. The
+400 cycles cover the ring sweep after reset and one transfer on each port.
+
+The routed netlist is not simulated, and no run uses delays from the layout.
+The equivalence proof of the routed netlist stands in for its simulation.
+
 Running
 =======
 
 ``make test SUITE='top_*'`` runs the three top-level suites in the
 simulator, and ``python3 dv/run.py --suite top_accum`` runs one of them. The
 model's self-tests run with ``python3 -m pytest dv/model``.
+``make pnr-signoff`` runs the netlist checks after layout, and
+``python3 dv/run.py --suite-dir dv/suites/gate`` runs the netlist suites
+alone once ``make synth`` has written the netlist.
