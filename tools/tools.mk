@@ -12,6 +12,7 @@ TOOLS_NEEDED += poppy verilator gatesyn
 
 # The flow's platform files, where the machine does not set it
 FLOW_HOME ?= /opt/orfs/flow
+export FLOW_HOME
 
 # ============================================================================
 # cocotb
@@ -151,6 +152,7 @@ SYNTH_DEFINES   ?= PB_MACROS
 SYNTH_SDC       ?= syn/pb_core.sdc
 SYNTH_THREADS   ?= 2
 SYNTH_PATHS     ?= 10
+SYNTH_STAGES    ?= $(SYNTH_DIR)/stages
 SYNTH_LIB_DIR    = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_LIBS       = $(addprefix $(SYNTH_LIB_DIR)/asap7sc7p5t_, \
                      AO_RVT_SS_nldm_211120.lib.gz \
@@ -188,6 +190,7 @@ synth-netlist:
 	    -macros '$(SYNTH_MACROS)' \
 	    -threads $(SYNTH_THREADS) \
 	    -paths $(SYNTH_PATHS) \
+	    -stages '$(SYNTH_STAGES)' \
 	    -out $(SYNTH_DIR) \
 	    > $(SYNTH_DIR)/synth.log 2>&1 \
 	    || { tail -n 40 $(SYNTH_DIR)/synth.log; exit 1; }
@@ -200,3 +203,8 @@ synth-netlist:
 # Layout
 # ============================================================================
 include $(ROOT)/tools/pnr.mk
+
+# ============================================================================
+# Sign-off after layout
+# ============================================================================
+include $(ROOT)/tools/signoff.mk
