@@ -26,9 +26,10 @@ PNR_FLOW = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS \
                -o $(PNR_RESULTS)/1_2_yosys.sdc
 
 # A sign-off target is looked up in the make database, because a dry run
-# would still run its recursive make lines.
+# would still run its recursive make lines. grep reads the whole database,
+# since an early exit would break the pipe and fail it under pipefail.
 PNR_HAS_SIGNOFF = $(MAKE) -pq -f $(firstword $(MAKEFILE_LIST)) .pnr-no-target 2> /dev/null \
-                  | grep -q '^$(PNR_SIGNOFF):'
+                  | grep '^$(PNR_SIGNOFF):' > /dev/null
 
 # The flow runs from a clean folder. The report fails on a missed figure or a
 # report it cannot read, and the sign-off step runs after it either way.

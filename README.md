@@ -45,8 +45,8 @@ header is `include/pb_regs.h`.
 | `doc/` | Specification, design, design review, verification plans, known issues |
 | `murphi/` | Protocol models of the step protocol and the ring bank pipeline |
 | `formal/` | SymbiYosys proofs at reduced size |
-| `mutants/` | Mutant draw and run scripts and the mutant table |
-| `syn/` | Timing constraints |
+| `mutants/` | Mutant draw and run scripts, the mutant table and the equivalence proofs of two mutants |
+| `syn/` | Timing constraints, layout settings, macro placement and the layout report script |
 | `tools/` | Everything that names the simulator, synthesis, layout and equivalence tools; see `tools/README.rst` |
 
 ## Use
@@ -66,6 +66,9 @@ CI runs `bash .ci/run`, which installs the Python packages into a venv under
 | `make formal` | the SymbiYosys proofs of the router and the sequencer, and a bounded accumulation proof |
 | `make model` | the Murphi protocol models (outside CI) |
 | `make synth` | full-size synthesis at 400 MHz, slow corner (outside CI) |
+| `make pnr` | synthesis, full-size layout at both corners, the layout report and `make pnr-signoff` (outside CI) |
+| `make pnr-signoff` | equivalence of the synthesized and routed netlists with the RTL, a random step run on the synthesized netlist and its reset from unknown values (outside CI) |
+| `make mutants-equiv` | equivalence proofs of the two mutants that no test kills (outside CI) |
 
 ## Results
 
@@ -84,17 +87,34 @@ seed of each suite in the simulator of record.
 | Same, all lists delay 16 tagged N | at least 2 per cycle | 2.436 | `make test SUITE=top_perf` |
 | Hot neuron during a phase, one slot | at least 1 per cycle | 3.442 | `make test SUITE=top_perf` |
 | Hot neuron during a phase, random delays | at least 1 per cycle | 1.064 | `make test SUITE=top_perf` |
-| Worst setup slack, 400 MHz, slow corner, before layout | 0 ps or more | +54 ps | `make synth` |
-| Cells (of which registers) | | 92,243 (16,777) | `make synth` |
+| Ring read, one beat, AR handshake to RVALID, under accumulation or in a phase | at most 17 cycles | 17 | `make test SUITE=top_step` |
+| Worst setup slack, 400 MHz, slow corner, before layout | 0 ps or more | +182 ps | `make synth` |
+| Cells (of which registers), synthesis | | 92,470 (16,875) | `make synth` |
 | Macros (2 axon, 24 synapse, 68 ring, 4 neuron state) | 98 | 98 | `make synth` |
 | Line coverage of the RTL | at least 90 % | 99.7 % | `make coverage` |
 | Branch coverage of the RTL | at least 90 % | 99.2 % | `make coverage` |
-| Mutants killed (of 30, at most two waived) | 28 | 28 killed, 2 waived | `make mutants` |
+| Mutants killed (of 30, at most two waived) | 28 | 28 killed, 2 proved equivalent, none waived | `make mutants`, `make mutants-equiv` |
 
-The layout flow (`make pnr`) has not been built yet, so no routed timing,
-hold figure or netlist equivalence result exists. Synthesis, layout and
-equivalence run on the team's tools, which `tools/README.rst` names with their
-versions.
+The whole block is laid out at full size with its 98 macros, from one
+configuration and one set of constraints (Phoebe-SNN neuron engine: layout).
+The routed figures are listed below.
+
+| Figure | Target | Measured | Target measured by |
+|---|---|---|---|
+| Worst setup slack, slow corner (WC) | 0 ps or more | +648 ps | `make pnr` |
+| Worst setup slack, fast corner (BC) | 0 ps or more | +1,275 ps | `make pnr` |
+| Worst hold slack, slow corner (WC) | 0 ps or more | +63 ps | `make pnr` |
+| Worst hold slack, fast corner (BC) | 0 ps or more | +15 ps | `make pnr` |
+| Reset recovery and removal slack, WC and BC | 0 ps or more | +476 ps, +224 ps (worst removal) | `make pnr` |
+| Router DRC violations, unrouted nets | 0, 0 | 0, 0 | `make pnr` |
+| Cells (of which registers), after layout | | 119,392 (16,875) | `make pnr` |
+| Macros | 98 | 98 | `make pnr` |
+| Core area, utilization with macros | | 229,850 um2, 55.7 % | `make pnr` |
+| Synthesized and routed netlists equal to the RTL | proved | proved | `make pnr-signoff` |
+| Synthesized netlist, random step run and reset from unknown values | pass | pass | `make pnr-signoff` |
+
+Synthesis, layout and equivalence run on the team's tools, which
+`tools/README.rst` names with their versions.
 
 ## Known issues
 
