@@ -25,12 +25,6 @@ PNR_FLOW = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS \
                -o $(PNR_RESULTS)/1_2_yosys.v \
                -o $(PNR_RESULTS)/1_2_yosys.sdc
 
-# A sign-off target is looked up in the make database, because a dry run
-# would still run its recursive make lines. grep reads the whole database,
-# since an early exit would break the pipe and fail it under pipefail.
-PNR_HAS_SIGNOFF = $(MAKE) -pq -f $(firstword $(MAKEFILE_LIST)) .pnr-no-target 2> /dev/null \
-                  | grep '^$(PNR_SIGNOFF):' > /dev/null
-
 # The flow runs from a clean folder. The report fails on a missed figure or a
 # report it cannot read, and the sign-off step runs after it either way.
 .PHONY: pnr-layout
@@ -46,10 +40,5 @@ pnr-layout: synth-netlist
 	cp $(PNR_RESULTS)/6_final.def $(PNR_DIR)/$(SYNTH_TOP)_routed.def
 	@status=0; \
 	$(PYTHON) $(ROOT)/syn/pnr_report.py $(PNR_WORK) | tee $(PNR_DIR)/figures.txt || status=1; \
-	if $(PNR_HAS_SIGNOFF); then \
-	    $(MAKE) --no-print-directory $(PNR_SIGNOFF) || status=1; \
-	else \
-	    echo "pnr: no make target $(PNR_SIGNOFF), so the routed netlist is not signed off" >&2; \
-	    status=1; \
-	fi; \
+	$(MAKE) --no-print-directory $(PNR_SIGNOFF) || status=1; \
 	exit $$status
