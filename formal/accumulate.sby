@@ -1,21 +1,29 @@
 # ============================================================================
-# accumulate.sby : router and two ring banks, bounded
+# accumulate.sby : router and two ring banks, k-induction and cover
 # ============================================================================
 
+[tasks]
+control
+values
+cover
+
 [options]
-mode bmc
-depth 13
+control: mode prove
+control: depth 3
+values: mode prove
+values: depth 4
+cover: mode cover
+cover: depth 30
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
-read_slang -D PB_SMALL -D PB_MACROS --top accumulate_harness pb_pkg.sv fakeregfile_128x64.sv pb_ram_1r1w_128x64.sv pb_bank_router.sv pb_ring_bank_issue.sv pb_ring_bank_rmw.sv pb_ring_bank.sv accumulate_harness.sv
+read_slang -D PB_SMALL -D PB_MACROS --top accumulate_harness pb_pkg.sv fakeregfile_128x64.sv pb_ram_1r1w_128x64.sv pb_bank_router.sv pb_ring_bank_issue.sv pb_ring_bank_rmw.sv pb_ring_bank.sv router_storage.sv accumulate_queue.sv accumulate_values.sv accumulate_harness.sv
 prep -top accumulate_harness
 setundef -undriven -anyseq
-techmap
-setundef -anyseq
-opt -fast -keepdc
+control: chformal -remove accumulate_harness/c:u_values.*
+values: chformal -assert -assert2assume accumulate_harness/c:* accumulate_harness/c:u_values.* %d
 
 [files]
 ../rtl/pb_pkg.sv
@@ -25,4 +33,7 @@ opt -fast -keepdc
 ../rtl/pb_ring_bank_rmw.sv
 ../rtl/pb_ring_bank.sv
 fakeregfile_128x64.sv
+router_storage.sv
+accumulate_queue.sv
+accumulate_values.sv
 accumulate_harness.sv

@@ -1,5 +1,5 @@
 // ============================================================================
-// fakeregfile_128x64.sv : free-read model of the 1R1W macro
+// fakeregfile_128x64.sv : one-word model of the 1R1W macro
 // ============================================================================
 
 module fakeregfile_128x64 (
@@ -14,32 +14,20 @@ module fakeregfile_128x64 (
     input  logic [63:0] wmask_in
 );
 
-  // Only the words of a small bank are modelled, as flops, and the address
-  // bits above them must stay zero
-  localparam int unsigned ModelWords = 4;
-  localparam int unsigned ModelAddrW = $clog2(ModelWords);
-
-  logic [ModelWords-1:0][63:0] words_q;
-
-  always_comb begin
-    assert (!ren_in || raddr_in[6:ModelAddrW] == '0);
-    assert (!wen_in || waddr_in[6:ModelAddrW] == '0);
-  end
-
-  // Left undriven, so the proof takes any value where the macro leaves the
-  // read undefined
+  // Only the word of the proof's ghost location is kept. A read of any other
+  // word, or of a word written in the same cycle, returns a free value.
+  logic [ 6:0] kept_addr;
+  logic [63:0] kept_q;
   logic [63:0] undefined;
 
+  assign kept_addr = 7'(accumulate_harness.ghost_word);
+
   always_ff @(posedge wclk) begin
-    for (int w = 0; w < ModelWords; w++) begin
-      if (wen_in && waddr_in[ModelAddrW-1:0] == ModelAddrW'(w)) begin
-        words_q[w] <= (wdata_in & wmask_in) | (words_q[w] & ~wmask_in);
-      end
-    end
+    if (wen_in && waddr_in == kept_addr) kept_q <= (wdata_in & wmask_in) | (kept_q & ~wmask_in);
   end
 
   always_ff @(posedge rclk) begin
-    if (ren_in && !(wen_in && raddr_in == waddr_in)) rdata_out <= words_q[raddr_in[ModelAddrW-1:0]];
+    if (ren_in && raddr_in == kept_addr && !(wen_in && waddr_in == raddr_in)) rdata_out <= kept_q;
     else rdata_out <= undefined;
   end
 
