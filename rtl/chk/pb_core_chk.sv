@@ -291,5 +291,102 @@ module pb_core_chk
     track_valid_q && !railed_q && retired_count_q == dispatched_count_q
     |-> retired_sum_q == dispatched_sum_q);
 
+  // Environment of the accumulate proof at the router: no contribution of
+  // epoch (N-1) mod 2 from the drain until N changes, and none during a sweep
+  logic [SYN_PER_ROW-1:0] group_previous;
+
+  for (genvar i = 0; i < SYN_PER_ROW; i++) begin : g_group_epoch
+    assign group_previous[i] = pb_core.fetch_router_valid[i] && group[i].epoch == previous_epoch;
+  end
+
+  a_no_previous_after_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pb_core.seq_ingress_drain_done |-> group_previous == '0);
+
+  a_no_contribution_in_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pb_core.seq_regs_sweep_busy |-> pb_core.fetch_router_valid == '0);
+
+  // Drain at the queues: a contribution due at step N still queued in its
+  // bank never meets a Clear of its word. One contribution at a time is
+  // followed, lane 0 of an accepted group, until its bank pops it.
+  localparam int unsigned AheadW = 8;
+  localparam int unsigned LaneW = $clog2(RING_LANES);
+
+  logic [  NUM_BANKS-1:0][AheadW-1:0] queued_q;
+  logic [  NUM_BANKS-1:0][AheadW-1:0] queued_push;
+  logic                               follow_q;
+  logic [     BANK_W-1:0]             follow_bank_q;
+  logic [RING_WORD_W-1:0]             follow_word_q;
+  logic [     SLOT_W-1:0]             follow_slot_q;
+  logic                               follow_delay16_q;
+  logic                               follow_epoch_q;
+  logic [     AheadW-1:0]             follow_ahead_q;
+  logic [     BANK_W-1:0]             follow_bank;
+  logic [     AheadW-1:0]             follow_pop;
+  logic                               follow_start;
+
+  always_comb begin
+    queued_push = '0;
+    for (int i = 0; i < SYN_PER_ROW; i++) begin
+      if (group_take && pb_core.fetch_router_valid[i]) begin
+        queued_push[group[i].neuron[BANK_W-1:0]] = queued_push[group[i].neuron[BANK_W-1:0]] + 1'b1;
+      end
+    end
+  end
+
+  assign follow_bank  = follow_bank_q;
+  assign follow_pop   = AheadW'(pb_core.bank_router_pop[follow_bank]);
+  assign follow_start = !follow_q && group_take && pb_core.fetch_router_valid[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queued_q <= '0;
+      follow_q <= 1'b0;
+    end else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        queued_q[b] <= queued_q[b] + queued_push[b] - AheadW'(pb_core.bank_router_pop[b]);
+      end
+      if (follow_start) follow_q <= 1'b1;
+      else if (follow_q && follow_pop > follow_ahead_q) follow_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (follow_start) begin
+      follow_bank_q <= group[0].neuron[BANK_W-1:0];
+      follow_word_q <= group[0].neuron[NEURON_W-1:BANK_W+LaneW];
+      follow_slot_q <= group[0].slot;
+      follow_delay16_q <= group[0].delay16;
+      follow_epoch_q <= group[0].epoch;
+      follow_ahead_q   <= queued_q[group[0].neuron[BANK_W-1:0]]
+                        - AheadW'(pb_core.bank_router_pop[group[0].neuron[BANK_W-1:0]]);
+    end else if (follow_q) begin
+      follow_ahead_q <= follow_ahead_q - follow_pop;
+    end
+  end
+
+  logic [  NUM_BANKS-1:0] bank_clear;
+  logic [RING_WORD_W-1:0] bank_clear_word[NUM_BANKS];
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_clear
+    assign bank_clear[b]      = pb_core.g_bank[b].u_ring_bank.issue_rmw_clear_s0;
+    assign bank_clear_word[b] = pb_core.g_bank[b].u_ring_bank.issue_rmw_clear_word_s0;
+  end
+
+  logic follow_due_now;
+
+  assign follow_due_now = follow_slot_q == pb_core.seq_step[SLOT_W-1:0]
+      && !(follow_delay16_q && follow_epoch_q == pb_core.seq_step[0]);
+
+  a_follow_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    follow_q |-> follow_ahead_q < queued_q[follow_bank]);
+
+  a_clear_after_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    follow_q && follow_due_now && bank_clear[follow_bank]
+    |-> bank_clear_word[follow_bank] != follow_word_q);
+
 endmodule
 // verilator lint_on SYNCASYNCNET

@@ -418,148 +418,205 @@ module pb_ring_bank_chk
   // ==========================================================================
   // Formal properties
   // ==========================================================================
-  // The accumulate proof's landing and Clear properties, for one tracked
-  // neuron and slot: the first popped after reset. Every charge is zero until
-  // the first pop, so the tracked charge is shadowed exactly from there on.
-  localparam int unsigned SumW = 24;
-  localparam logic signed [CHARGE_W-1:0] ChargeLimit = 4096;
+  // The accumulate proof's bank properties, as run in simulation. The ghost
+  // location is the neuron and slot of the first pop after reset, when every
+  // charge is still zero. One popped contribution at a time is tracked from
+  // its pop to its landing in the slot.
+  logic [       LaneW-1:0]               op_lane_q   [WriteLatency];
+  logic [  RING_LANES-1:0][WEIGHT_W-1:0] op_weight_q [WriteLatency];
+  logic [RING_MACRO_W-1:0]               read_macro_q[WriteLatency];
+  logic [ RING_WORD_W-1:0]               read_word_q [WriteLatency];
+  logic                                  read_swept_q[WriteLatency];
 
-  logic                    track_valid_q;
-  logic [     LOCAL_W-1:0] track_local_q;
-  logic [      SLOT_W-1:0] track_slot_q;
-  logic [ RING_WORD_W-1:0] track_word;
-  logic [       LaneW-1:0] track_lane;
-  logic                    track_in_stage;
-  logic [RING_MACRO_W-1:0] track_macro;
-
-  assign track_word     = track_local_q[LOCAL_W-1:LaneW];
-  assign track_lane     = track_local_q[LaneW-1:0];
-  assign track_in_stage = track_slot_q == seq_bank_step;
-  assign track_macro    = RING_MACRO_W'(track_slot_q);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      track_valid_q <= 1'b0;
-    end else if (!track_valid_q && bank_router_pop != '0) begin
-      track_valid_q <= 1'b1;
-      track_local_q <= pop_local;
-      track_slot_q  <= router_bank_head[0].slot;
+  always_ff @(posedge clk) begin
+    op_lane_q[0]    <= pop_lane;
+    read_macro_q[0] <= RING_MACRO_W'(read_slot);
+    read_word_q[0]  <= read_word;
+    read_swept_q[0] <= 1'b0;
+    for (int j = 0; j < RING_LANES; j++) begin
+      op_weight_q[0][j] <= j < int'(bank_router_pop) ? router_bank_head[j].weight : '0;
+    end
+    for (int k = 1; k < WriteLatency; k++) begin
+      op_lane_q[k]    <= op_lane_q[k-1];
+      op_weight_q[k]  <= op_weight_q[k-1];
+      read_macro_q[k] <= read_macro_q[k-1];
+      read_word_q[k]  <= read_word_q[k-1];
+      read_swept_q[k] <= read_swept_q[k-1] || bank_seq_sweep_busy;
     end
   end
 
-  // Writes to the tracked word of the slot and of the stage
-  logic                           acc_we;
-  logic        [RING_MACRO_W-1:0] acc_macro;
-  logic                           slot_hit;
-  logic                           stage_hit;
-  logic signed [    CHARGE_W-1:0] slot_new;
-  logic signed [    CHARGE_W-1:0] stage_new;
-  logic signed [    CHARGE_W-1:0] slot_charge_q;
-  logic signed [    CHARGE_W-1:0] stage_charge_q;
+  // Ghost location and charges
+  logic                           ghost_valid_q;
+  logic        [ RING_WORD_W-1:0] ghost_word_q;
+  logic        [       LaneW-1:0] ghost_lane_q;
+  logic        [RING_MACRO_W-1:0] ghost_macro_q;
+  logic signed [    CHARGE_W-1:0] ghost_slot_q;
+  logic signed [    CHARGE_W-1:0] ghost_stage_q;
+  logic signed [    CHARGE_W-1:0] ghost_slot_next;
+  logic signed [    CHARGE_W-1:0] ghost_stage_next;
+  logic signed [    CHARGE_W-1:0] ghost_chain;
+  logic                           ghost_op;
 
-  assign acc_we = pb_ring_bank.rmw_ram_acc_we_s4;
-  assign acc_macro = pb_ring_bank.rmw_ram_acc_macro_s4;
-  assign slot_hit = ram_we[track_macro] && ram_waddr[track_macro] == RAM_ADDR_W'(track_word);
-  assign stage_hit = ram_we[RING_STAGE_MACRO]
-                  && ram_waddr[RING_STAGE_MACRO] == RAM_ADDR_W'(track_word);
-  assign slot_new = ram_wdata[track_macro][track_lane*CHARGE_W+:CHARGE_W];
-  assign stage_new = ram_wdata[RING_STAGE_MACRO][track_lane*CHARGE_W+:CHARGE_W];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_charge_q  <= '0;
-      stage_charge_q <= '0;
-    end else if (track_valid_q) begin
-      if (slot_hit) slot_charge_q <= slot_new;
-      if (stage_hit) stage_charge_q <= stage_new;
-    end
-  end
-
-  // Weights popped for the tracked neuron and slot, and whether to the stage
-  logic signed [SumW-1:0] pop_sum;
-  logic                   pop_tracked;
-  logic signed [SumW-1:0] pop_sum_q   [WriteLatency];
-  logic                   pop_stage_q [WriteLatency];
-
-  assign pop_tracked = bank_router_pop != '0 && (!track_valid_q
-      || (pop_local == track_local_q && router_bank_head[0].slot == track_slot_q));
+  assign ghost_op = acc_valid_q[Due] && acc_word_q[Due] == ghost_word_q
+                 && op_lane_q[Due] == ghost_lane_q;
 
   always_comb begin
-    pop_sum = '0;
-    for (int j = 0; j < RING_LANES; j++) begin
-      if (pop_tracked && j < int'(bank_router_pop)) begin
-        pop_sum = pop_sum + SumW'(router_bank_head[j].weight);
-      end
+    ghost_chain = acc_macro_q[Due] == RING_STAGE_MACRO ? ghost_stage_q : ghost_slot_q;
+    for (int j = 0; j < RING_LANES; j++) ghost_chain = add_weight(ghost_chain, op_weight_q[Due][j]);
+  end
+
+  always_comb begin
+    ghost_slot_next  = ghost_slot_q;
+    ghost_stage_next = ghost_stage_q;
+    if (clr_valid_q[Due] && clr_word_q[Due] == ghost_word_q) begin
+      ghost_stage_next = '0;
+      if (RING_MACRO_W'(clr_slot_q[Due]) == ghost_macro_q) ghost_slot_next = ghost_stage_q;
+    end
+    if (ghost_op && acc_macro_q[Due] == ghost_macro_q) ghost_slot_next = ghost_chain;
+    if (ghost_op && acc_macro_q[Due] == RING_STAGE_MACRO) ghost_stage_next = ghost_chain;
+    if (bank_seq_sweep_busy && sweep_word_q == RAM_ADDR_W'(ghost_word_q)) begin
+      ghost_slot_next  = '0;
+      ghost_stage_next = '0;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int k = 0; k < WriteLatency; k++) begin
-        pop_sum_q[k]   <= '0;
-        pop_stage_q[k] <= 1'b0;
+      ghost_valid_q <= 1'b0;
+      ghost_slot_q  <= '0;
+      ghost_stage_q <= '0;
+    end else if (!ghost_valid_q) begin
+      if (bank_router_pop != '0) begin
+        ghost_valid_q <= 1'b1;
+        ghost_word_q  <= pop_word;
+        ghost_lane_q  <= pop_lane;
+        ghost_macro_q <= RING_MACRO_W'(router_bank_head[0].slot);
       end
     end else begin
-      pop_sum_q[0]   <= pop_sum;
-      pop_stage_q[0] <= pop_macro == RING_STAGE_MACRO;
-      for (int k = 1; k < WriteLatency; k++) begin
-        pop_sum_q[k]   <= pop_sum_q[k-1];
-        pop_stage_q[k] <= pop_stage_q[k-1];
-      end
+      ghost_slot_q  <= ghost_slot_next;
+      ghost_stage_q <= ghost_stage_next;
     end
   end
 
-  // Landing, checked away from the rails where no clamp can act
-  logic                   slot_acc;
-  logic                   stage_acc;
-  logic                   far_from_rails;
-  logic signed [SumW-1:0] slot_delta;
-  logic signed [SumW-1:0] stage_delta;
-  logic signed [SumW-1:0] slot_expect;
-  logic signed [SumW-1:0] stage_expect;
+  // Sums: every write of the ghost word, the Clear and the ring read
+  logic [RING_DATA_W-1:0] ghost_slot_wdata;
+  logic [RING_DATA_W-1:0] ghost_stage_wdata;
 
-  assign slot_acc = slot_hit && acc_we && acc_macro == track_macro;
-  assign stage_acc = stage_hit && acc_we && acc_macro == RING_STAGE_MACRO;
-  assign slot_delta = slot_acc ? SumW'(slot_new) - SumW'(slot_charge_q) : '0;
-  assign stage_delta = stage_acc ? SumW'(stage_new) - SumW'(stage_charge_q) : '0;
-  assign slot_expect = pop_stage_q[WriteLatency-1] ? '0 : pop_sum_q[WriteLatency-1];
-  assign stage_expect = pop_stage_q[WriteLatency-1] ? pop_sum_q[WriteLatency-1] : '0;
-  assign far_from_rails = slot_charge_q < ChargeLimit && slot_charge_q > -ChargeLimit
-                       && stage_charge_q < ChargeLimit && stage_charge_q > -ChargeLimit;
+  assign ghost_slot_wdata  = ram_wdata[ghost_macro_q];
+  assign ghost_stage_wdata = ram_wdata[RING_STAGE_MACRO];
 
-  a_slot_lands :
+  a_ghost_slot_written :
   assert property (@(posedge clk) disable iff (!rst_n)
-    track_valid_q && far_from_rails |-> slot_delta == slot_expect);
+    ghost_valid_q && ram_we[ghost_macro_q] && ram_waddr[ghost_macro_q] == RAM_ADDR_W'(ghost_word_q)
+    |-> ghost_slot_wdata[ghost_lane_q*CHARGE_W+:CHARGE_W] == ghost_slot_next);
 
-  a_stage_lands :
+  a_ghost_stage_written :
   assert property (@(posedge clk) disable iff (!rst_n)
-    track_valid_q && far_from_rails && track_in_stage |-> stage_delta == stage_expect);
+    ghost_valid_q && ram_we[RING_STAGE_MACRO]
+    && ram_waddr[RING_STAGE_MACRO] == RAM_ADDR_W'(ghost_word_q)
+    |-> ghost_stage_wdata[ghost_lane_q*CHARGE_W+:CHARGE_W] == ghost_stage_next);
 
-  // Clear: the slot goes to the lane, the stage moves into the slot
-  logic [RING_WORD_W-1:0] charge_word_q;
+  a_clear_hands_ghost :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ghost_valid_q && clr_valid_q[LaneDue] && clr_word_q[LaneDue] == ghost_word_q
+    && RING_MACRO_W'(clr_slot_q[LaneDue]) == ghost_macro_q
+    |-> bank_lane_charge[ghost_lane_q*CHARGE_W+:CHARGE_W] == ghost_slot_q);
+
+  a_read_returns_ghost :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ghost_valid_q && read_valid_q[Due] && !read_swept_q[Due] && read_macro_q[Due] == ghost_macro_q
+    && read_word_q[Due] == ghost_word_q
+    |-> ring_tport_rdata[ghost_lane_q*CHARGE_W+:CHARGE_W] == ghost_slot_q);
+
+  // Tracked contribution: member 0 of a pop while none is followed
+  typedef enum logic [1:0] {
+    TRACK_IDLE,
+    TRACK_PIPE,
+    TRACK_HELD
+  } track_state_e;
+
+  track_state_e                    track_state_q;
+  logic         [      SLOT_W-1:0] track_slot_q;
+  logic                            track_epoch_q;
+  logic         [RING_MACRO_W-1:0] track_macro_q;
+  logic         [       LaneW-1:0] track_age_q;
+  logic                            track_moving_q;
+  logic         [       LaneW-1:0] track_move_age_q;
+  logic         [ RING_WORD_W-1:0] track_word_q;
+  logic                            track_staged;
+  logic                            track_take;
+
+  assign track_staged = track_state_q != TRACK_IDLE && track_macro_q == RING_STAGE_MACRO
+                     && !track_moving_q;
+  assign track_take = track_staged && clear_now && clear_word == track_word_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) charge_word_q <= '0;
-    else if (seq_bank_phase_start) charge_word_q <= '0;
-    else if (bank_lane_charge_valid) charge_word_q <= charge_word_q + 1'b1;
+    if (!rst_n) begin
+      track_state_q  <= TRACK_IDLE;
+      track_moving_q <= 1'b0;
+    end else begin
+      unique case (track_state_q)
+        TRACK_IDLE: begin
+          if (bank_router_pop != '0) track_state_q <= TRACK_PIPE;
+        end
+        TRACK_PIPE: begin
+          if (track_age_q == '1) begin
+            track_state_q <= track_macro_q == RING_STAGE_MACRO ? TRACK_HELD : TRACK_IDLE;
+          end
+        end
+        TRACK_HELD: begin
+          if ((track_moving_q && track_move_age_q == '1) || (!track_moving_q && bank_seq_sweep_busy)) begin
+            track_state_q <= TRACK_IDLE;
+          end
+        end
+        default: track_state_q <= TRACK_IDLE;
+      endcase
+
+      if (track_take) track_moving_q <= 1'b1;
+      else if (track_move_age_q == '1) track_moving_q <= 1'b0;
+    end
   end
 
-  a_clear_hands_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    track_valid_q && bank_lane_charge_valid && track_in_stage && charge_word_q == track_word
-    |-> bank_lane_charge[track_lane*CHARGE_W+:CHARGE_W] == slot_charge_q);
+  always_ff @(posedge clk) begin
+    if (track_state_q == TRACK_IDLE) begin
+      track_word_q  <= pop_word;
+      track_slot_q  <= router_bank_head[0].slot;
+      track_epoch_q <= router_bank_head[0].epoch;
+      track_macro_q <= pop_macro;
+      track_age_q   <= '0;
+    end else begin
+      track_age_q <= track_age_q + 1'b1;
+    end
+    if (track_take) track_move_age_q <= '0;
+    else track_move_age_q <= track_move_age_q + 1'b1;
+  end
 
-  a_clear_moves_stage :
+  // Exactly once: written to its macro and word, then moved by one Clear
+  a_track_written :
   assert property (@(posedge clk) disable iff (!rst_n)
-    track_valid_q && slot_hit && !slot_acc && !bank_seq_sweep_busy |-> slot_new == stage_charge_q);
+    track_state_q == TRACK_PIPE && track_age_q == '1
+    |-> ram_we[track_macro_q] && ram_waddr[track_macro_q] == RAM_ADDR_W'(track_word_q)
+        && acc_valid_q[Due] && acc_macro_q[Due] == track_macro_q
+        && bank_seq_retire[track_epoch_q] != '0);
 
-  a_clear_zeroes_stage :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    track_valid_q && stage_hit && !stage_acc |-> stage_new == '0);
+  a_track_take_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) track_take |-> seq_bank_step == track_slot_q);
 
-  a_stage_empty_at_step :
+  a_track_not_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) track_staged |-> !seq_bank_step_inc);
+
+  a_track_moved :
   assert property (@(posedge clk) disable iff (!rst_n)
-    track_valid_q && seq_bank_step_inc |-> stage_charge_q == '0);
+    track_moving_q && track_move_age_q == '1
+    |-> track_state_q == TRACK_HELD && ram_we[RING_MACRO_W'(track_slot_q)]
+        && ram_waddr[RING_MACRO_W'(track_slot_q)] == RAM_ADDR_W'(track_word_q));
+
+  // Drain: no Clear of a slot word with a write to it still in flight
+  a_clear_after_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    clear_now && track_state_q == TRACK_PIPE && track_age_q != '1
+    && track_macro_q == RING_MACRO_W'(clear_slot)
+    |-> track_word_q != clear_word);
 
 endmodule
 // verilator lint_on SYNCASYNCNET

@@ -352,5 +352,33 @@ module pb_step_seq_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     armed_q && bounds_kept |-> age_q <= AgeW'(StepBound));
 
+  // Pulses to the ring banks, as the accumulate proof assumes them. The walk
+  // of the phase has written its last Clear before the increment, which the
+  // ring bank checker asserts.
+  logic in_phase_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) in_phase_q <= 1'b0;
+    else if (seq_phase_start) in_phase_q <= 1'b1;
+    else if (seq_step_inc) in_phase_q <= 1'b0;
+  end
+
+  a_phase_start_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_phase_start |-> !in_phase_q && !seq_step_inc && !seq_regs_sweep_busy
+        && pending_q[previous_epoch] == '0);
+
+  a_step_inc_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_step_inc |-> in_phase_q && seq_step == $past(
+      seq_step
+  ) + 1'b1);
+
+  a_sweep_start_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_sweep_start |-> !in_phase_q && !seq_step_inc && $past(
+      !seq_regs_sweep_busy
+  ) && pending_q[0] == '0 && pending_q[1] == '0);
+
 endmodule
 // verilator lint_on SYNCASYNCNET
