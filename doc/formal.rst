@@ -32,21 +32,22 @@ The three proofs are listed below.
      - ``pb_bank_router``
      - k-induction
      - unbounded, induction depth 4
-     - about 25 s
+     - about 11 s
    * - step
      - ``pb_step_seq``
      - k-induction
      - unbounded, induction depth 4
-     - about 35 s
+     - about 15 s
    * - accumulate
-     - ``pb_bank_router``, two ``pb_ring_bank``, sequencer stub
-     - bounded model check
-     - 13 cycles
-     - about 5 min
+     - ``pb_bank_router``, two ``pb_ring_bank``, sequencer and table port
+       environment
+     - bounded model check, cover
+     - 14 cycles, covers within 25 cycles
+     - about 4.4 min
 
 ``make formal`` runs every job, prints one line per proof and a closing
-count, and takes about 6 minutes on two cores. A proof passes only when every
-task of its job ends in PASS. A failed or undecided proof, an error and a
+count, and takes about 4.5 minutes on two cores. A job with tasks runs its
+default tasks, and a proof passes only when every task it runs ends in PASS. A failed or undecided proof, an error and a
 time-out (900 s a job) all fail. The results are left in ``build/formal``.
 
 Bank router
@@ -136,64 +137,184 @@ declaration order.
 Accumulation
 ============
 
-The harness connects the router and two ring banks to a sequencer stub. The
-stub keeps N, starts a phase only when nothing of epoch (N-1) mod 2 is in
-flight, ends it after the last Clear has written, and pulses
-``seq_bank_step_inc``. The fetch groups are built from a free neuron,
-weight, delay and tag per lane, with tag N-1 allowed only before the drain.
-Ring reads are free. A neuron and a slot are picked freely in reset and
-tracked. Their charge in the slot macro and in the wrap stage is shadowed
-from the macro write ports.
+Harness
+-------
 
-The properties are listed below.
+The harness (``formal/accumulate_harness.sv``) connects the bank router and
+two ring banks to an environment that issues what the step sequencer, the
+synapse fetch and the table port can issue. Fetch groups carry any neuron,
+weight, delay and tag N or N-1, from which the harness forms the slot, epoch
+and ``delay16`` flag. The sequencer side keeps N and raises phase starts, step
+increments and sweeps, and ring reads are free requests under their contract.
+Under ``PB_MACROS`` every macro is modelled by ``formal/fakeregfile_128x64.sv``,
+which keeps only the word of the ghost location below and returns a free
+value for every other read, and for a read of the word written in the same
+cycle.
+
+Each rule of the environment is an assumption in the proof and an assertion
+in simulation, as listed below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 72
+   :widths: 46 54
+
+   * - Assumption
+     - Assertion in simulation
+   * - Valid fetch lanes are contiguous from lane 0.
+     - ``a_group_contiguous`` in ``pb_bank_router_chk``
+   * - A phase starts only outside a phase, not in the cycle of a step
+       increment, with no sweep armed or running and with no contribution of
+       epoch (N-1) mod 2 queued or between issue and retirement.
+     - ``a_phase_start_allowed`` in ``pb_step_seq_chk``, and
+       ``a_drained_at_phase_start`` in ``pb_core_chk``
+   * - No contribution of epoch (N-1) mod 2 reaches the router from the phase
+       start until N changes.
+     - ``a_no_previous_after_drain`` in ``pb_core_chk``, from the drain
+   * - N increments by one, once per phase, after the last Clear of the phase
+       has written.
+     - ``a_step_inc_allowed`` in ``pb_step_seq_chk`` and
+       ``a_step_inc_after_walk`` in ``pb_ring_bank_chk``
+   * - A sweep starts only outside a phase, with no sweep armed or running,
+       the queues and pipelines empty, and no contribution reaches the router
+       until it ends.
+     - ``a_sweep_start_allowed`` in ``pb_step_seq_chk`` and
+       ``a_no_contribution_in_sweep`` in ``pb_core_chk``
+   * - A ring read request is held with its address until its bank grants
+       it.
+     - ``a_ring_req_held`` in ``pb_table_port_chk``
+
+Properties
+----------
+
+One contribution, picked freely when the router accepts its group, is
+tracked through its bank. One ghost location, a neuron and a slot picked
+freely in reset, has a ghost charge for the slot and one for the wrap stage.
+The ghost charges follow the writes that the issued operations must make,
+one saturating addition per member in group order, the Clear that moves the
+stage into the slot and the sweep, with the clamp rule of the Contributions
+section of the interface specification. The properties are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
 
    * - Property
      - Statement
-   * - ``a_retire_after_pop``
-     - Every bank retires each group four cycles after its pop, in the
-       epoch of the group.
-   * - ``a_slot_lands``, ``a_stage_lands``
-     - Four cycles after a pop, the tracked charge in slot (t+d) mod 16 or
-       in the stage changes by exactly the popped weights for it, and never
-       otherwise. A delay-16 group of epoch N mod 2 goes to the stage until
-       the Clear of its word has been issued.
-   * - ``a_clear_hands_slot``
-     - A Clear hands the lane the tracked slot charge.
-   * - ``a_clear_moves_stage``, ``a_clear_zeroes_stage``
-     - A Clear writes the stage charge into the slot and zero into the
-       stage.
-   * - ``a_stage_empty_at_step``
-     - The stage is empty when N increments.
+   * - ``a_track_queued``, ``a_track_at_head``
+     - The tracked contribution stays in its bank queue until popped and is
+       the head entry at its position once near the front.
+   * - ``a_track_issued``, ``a_track_target``
+     - It is popped once, as a member of one group, to its word and lane, and
+       to the stage only while due at N+16 and its word not yet cleared,
+       otherwise to slot (t+d) mod 16.
+   * - ``a_track_written``
+     - Four cycles later the accumulate writes that macro and word, and the
+       bank retires it in its epoch.
+   * - ``a_track_take_slot``, ``a_track_not_dropped``, ``a_track_moved``
+     - From the stage it is taken by exactly one Clear, of slot (t+d) mod 16,
+       before N increments, and that Clear writes it into the slot.
+   * - ``a_clear_after_drain``
+     - No Clear is issued for the slot word of a contribution due at step N
+       while it waits in its queue or between issue and write.
+   * - ``a_ghost_slot``, ``a_ghost_stage``
+     - The macros hold the ghost charges, so every write to the ghost word
+       adds exactly the retired members for its lane and leaves the other
+       lanes unchanged.
+   * - ``a_clear_hands_ghost``, ``a_read_returns_ghost``
+     - A Clear hands the lane, and a ring read returns, the ghost slot
+       charge.
+   * - ``a_base_forwarded``, ``a_result_added``, ``a_moved_forwarded``,
+       ``a_moved_written``
+     - The operand of an operation on the ghost word in S3 is the charge
+       after every older write, including forwarded and combined ones, its S4
+       result adds the group, and a Clear carries the stage charge.
 
-The sum of the dispatched weights is not compared with the sum retired to the
-ring in the proof itself. A comparison at quiet points, when every dispatched
-contribution has retired, does not finish at 13 cycles within the run-time
-budget, because the solver must count every entry through the queues, and at
-12 cycles the first write cannot yet be compared. The per-pop landing checks are its local
-form, and together with the router proof they imply it. The comparison itself
-runs in simulation in the top-level checker.
+The weights are free over their whole range, so saturation at both rails is
+part of every property. Because the location and the contribution are
+picked freely, the properties hold for every neuron, slot and contribution.
 
-The weights are limited to -4 to 3 and the landing checks apply while the
-tracked charges are within 4,096 of zero, which every reachable charge is
-within the depth, so no saturation takes part. The macros are modelled
-under ``PB_MACROS`` by a 1R1W model of four words, the words that a bank uses
-at this size, which returns a free value where the macro leaves a read
-undefined.
+Method and depth
+----------------
 
-The proof is bounded, and the depth is the limit. After reset and the
-four-cycle sweep the first pop can happen in cycle 7 and its write four cycles
-later, in cycle 11. The bound therefore covers the first two groups of a bank,
-with forwarding from the operation one ahead, but not forwarding from two or
-three ahead, a Clear write, a whole phase, a step increment or the wrap of a
-delay of 16 onto the slot being cleared. The Clear properties are in the
-harness for deeper runs, and each further cycle costs several times the
-previous one. The full-size ring is checked in simulation by the ring bank
-checker, which shadows every macro and compares every write, Clear word and
-ring read, and by the checker sections listed below.
+The job has four tasks. ``make formal`` runs the two listed first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 20 66
+
+   * - Task
+     - Method
+     - Result
+   * - bounded
+     - bounded model check with bitwuzla, 14 cycles
+     - PASS in about 245 s. The harness invariants are removed, so every
+       property above is checked on every trace from reset.
+   * - cover
+     - cover with yices, up to 30 cycles
+     - PASS in about 20 s, with the cover statements below
+   * - control
+     - k-induction with yices, depth 3
+     - Not closed. The solver had not answered after 10 minutes.
+   * - values
+     - k-induction with yices, depth 4, control properties assumed
+     - Not closed. The solver had not answered after 6 minutes.
+
+The cover statements and the cycle in which each was first reached are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Cover
+     - Event
+     - Cycle
+   * - ``c_sweep``
+     - A sweep started by the sequencer
+     - 8
+   * - ``c_hit_one``, ``c_hit_two``, ``c_hit_three``
+     - Two accumulates to one word issued one, two and three cycles apart
+     - 10, 11, 12
+   * - ``c_delay16_cleared``
+     - The Clear write of a word whose stage held the tracked delay-16
+       contribution
+     - 13
+   * - ``c_step_inc``
+     - A step increment after a whole phase
+     - 25
+
+The bounded depth of 14 cycles therefore reaches a sweep, back-to-back hits
+at distances one to three and the Clear of a word that received a delay-16
+contribution, but not a step increment, which needs a whole phase. Each
+further cycle of the bounded check costs about twice the previous one, so a
+depth of 26 does not fit the CI budget. The required unbounded proof is not
+met.
+
+For the induction the harness carries strengthening invariants, which the
+control task proves. They state that the issued operations match the
+pipeline registers of both banks (macro, word, lane, weights, epoch and
+count), that the Clear walk and the sweep match the pulses, that a Clear and
+an accumulate issued together use different macros, that every queue entry
+has the epoch the harness recorded and a tag of N or N-1 with ``delay16`` set
+exactly when its slot equals its tag, that no contribution of epoch (N-1) mod
+2 is in flight during a phase, and where the tracked contribution is in each
+of its states. The router bookkeeping of the router proof is included.
+
+Limits
+------
+
+The environment issues no STEP write, so N changes only by increment, and a
+ring read overtaken by a sweep is not compared. The table port's own request
+timing is outside the proof, which keeps ring reads as free requests. The
+proof runs at ``PB_SMALL`` with 4 ring words per bank.
+
+A STEP write while a delay-16 contribution of tag N is queued can move it to
+the wrong slot. The bank sends a delay-16 contribution to the stage when its
+epoch equals the parity of N. After a write of N+2 a contribution tagged N
+with a delay of 16, due at the new N+14, goes to the stage and is moved into
+slot (N+2) mod 16 by the next phase, instead of landing in slot N mod 16. The
+interface specification does not forbid the write with contributions in
+flight.
 
 Properties in simulation
 ========================
@@ -213,13 +334,19 @@ The checker sections that carry the proof properties are listed below.
      - Counters against the input model, drain rules, done after lanes and
        egress, and progress with L = 1,024, E = 4,096 and P = 64, where a
        followed request is dropped once the environment leaves those bounds.
-       The input contracts that the proof assumes are assertions here.
+       The input contracts that the proof assumes are assertions here, and so
+       are the phase start, step increment and sweep rules of the
+       accumulation proof.
    * - ``pb_ring_bank_chk``
-     - Landing and Clear properties for the neuron and slot of the first
-       pop after reset.
+     - Ghost location of the first pop after reset, checked at every write
+       of its word, at its Clear and at its ring reads. Tracked contribution,
+       one at a time from a pop, through its write, the Clear that takes it
+       from the stage and its move into the slot, and no Clear of its slot
+       word while it is in flight.
    * - ``pb_core_chk``
-     - Dispatched and retired sums for the neuron and slot of the first
-       contribution after reset, checked until a charge reaches a rail, and
+     - The fetch rules of the accumulation proof, no Clear of the word of a
+       queued contribution due at step N, the dispatched and retired sums for
+       the neuron and slot of the first contribution after reset, and
        retirements never ahead of dispatch.
 
 These sections read unit signals outside their port lists by upward name, so
