@@ -32,21 +32,21 @@ The three proofs are listed below.
      - ``pb_bank_router``
      - k-induction
      - unbounded, induction depth 4
-     - about 11 s
+     - about 10 s
    * - step
      - ``pb_step_seq``
      - k-induction
      - unbounded, induction depth 4
-     - about 15 s
+     - about 17 s
    * - accumulate
      - ``pb_bank_router``, two ``pb_ring_bank``, sequencer and table port
        environment
-     - bounded model check, cover
-     - 14 cycles, covers within 25 cycles
-     - about 4.4 min
+     - k-induction, bounded model check, cover
+     - exactly once and drain unbounded, sums 14 cycles
+     - about 6.5 min
 
 ``make formal`` runs every job, prints one line per proof and a closing
-count, and takes about 4.5 minutes on two cores. A job with tasks runs its
+count, and takes about 7 minutes on two cores. A job with tasks runs its
 default tasks, and a proof passes only when every task it runs ends in PASS. A failed or undecided proof, an error and a
 time-out (900 s a job) all fail. The results are left in ``build/formal``.
 
@@ -183,6 +183,10 @@ in simulation, as listed below.
        it.
      - ``a_ring_req_held`` in ``pb_table_port_chk``
 
+The drain rule is assumed in its direct form, on the contents of the queues
+and pipelines. Simulation checks the sequencer's form, in which the
+in-flight count of epoch (N-1) mod 2 is zero at the phase start.
+
 Properties
 ----------
 
@@ -236,7 +240,10 @@ picked freely, the properties hold for every neuron, slot and contribution.
 Method and depth
 ----------------
 
-The job has four tasks. ``make formal`` runs the two listed first.
+The job has four tasks. ``make formal`` runs the three listed first. The
+control task proves every property but the sums, with the harness invariants,
+and the values task would prove the sums with those properties taken as
+assumptions.
 
 .. list-table::
    :header-rows: 1
@@ -245,16 +252,16 @@ The job has four tasks. ``make formal`` runs the two listed first.
    * - Task
      - Method
      - Result
+   * - control
+     - k-induction with bitwuzla, depth 3
+     - PASS in about 380 s, unbounded
    * - bounded
      - bounded model check with bitwuzla, 14 cycles
-     - PASS in about 245 s. The harness invariants are removed, so every
-       property above is checked on every trace from reset.
+     - PASS in about 55 s, for the properties of the last three rows of
+       the property table on every trace from reset
    * - cover
      - cover with yices, up to 30 cycles
-     - PASS in about 20 s, with the cover statements below
-   * - control
-     - k-induction with yices, depth 3
-     - Not closed. The solver had not answered after 10 minutes.
+     - PASS in about 25 s, with the cover statements below
    * - values
      - k-induction with yices, depth 4, control properties assumed
      - Not closed. The solver had not answered after 6 minutes.
@@ -285,14 +292,14 @@ listed below.
 
 The bounded depth of 14 cycles therefore reaches a sweep, back-to-back hits
 at distances one to three and the Clear of a word that received a delay-16
-contribution, but not a step increment, which needs a whole phase. Each
-further cycle of the bounded check costs about twice the previous one, so a
-depth of 26 does not fit the CI budget. The required unbounded proof is not
-met.
+contribution, but not a step increment, which needs a whole phase and a
+depth of 26. Deeper bounds were not run. With every property asserted, each
+further cycle cost about twice the previous one. The sums are proven to 14
+cycles only, and the unbounded proof that they require is not met.
 
 For the induction the harness carries strengthening invariants, which the
-control task proves. They state that the issued operations match the
-pipeline registers of both banks (macro, word, lane, weights, epoch and
+control task proves with the other properties. They state that the issued
+operations match the pipeline registers of both banks (macro, word, lane, weights, epoch and
 count), that the Clear walk and the sweep match the pulses, that a Clear and
 an accumulate issued together use different macros, that every queue entry
 has the epoch the harness recorded and a tag of N or N-1 with ``delay16`` set
