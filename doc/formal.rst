@@ -41,13 +41,13 @@ The three proofs are listed below.
    * - accumulate
      - ``pb_bank_router``, two ``pb_ring_bank``, sequencer and table port
        environment
-     - k-induction, bounded model check, cover
-     - exactly once and drain unbounded, sums 14 cycles
+     - k-induction, cover
+     - unbounded, induction depth 3 and 4
      - about 6.5 min
 
 ``make formal`` runs every job, prints one line per proof and a closing
-count, and takes about 7 minutes on two cores. A job with tasks runs its
-default tasks, and a proof passes only when every task it runs ends in PASS. A failed or undecided proof, an error and a
+count, and takes about 7 minutes on two cores. A proof passes only when
+every task of its job ends in PASS. A failed or undecided proof, an error and a
 time-out (900 s a job) all fail. The results are left in ``build/formal``.
 
 Bank router
@@ -240,31 +240,28 @@ picked freely, the properties hold for every neuron, slot and contribution.
 Method and depth
 ----------------
 
-The job has four tasks. ``make formal`` runs the three listed first. The
-control task proves every property but the sums, with the harness invariants,
-and the values task would prove the sums with those properties taken as
-assumptions.
+The job has three tasks, which run in parallel. The control task proves every
+property but the sums, together with the harness invariants. The values task
+proves the sums with all other properties taken as assumptions, which is
+sound because the control task proves them without the sums. The cover task
+shows that the proof's environment reaches the cases below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 20 66
+   :widths: 14 30 56
 
    * - Task
      - Method
      - Result
    * - control
      - k-induction with bitwuzla, depth 3
-     - PASS in about 380 s, unbounded
-   * - bounded
-     - bounded model check with bitwuzla, 14 cycles
-     - PASS in about 55 s, for the properties of the last three rows of
-       the property table on every trace from reset
+     - PASS in about 385 s, unbounded
+   * - values
+     - k-induction with bitwuzla, depth 4
+     - PASS in about 185 s, unbounded
    * - cover
      - cover with yices, up to 30 cycles
-     - PASS in about 25 s, with the cover statements below
-   * - values
-     - k-induction with yices, depth 4, control properties assumed
-     - Not closed. The solver had not answered after 6 minutes.
+     - PASS in about 25 s
 
 The cover statements and the cycle in which each was first reached are
 listed below.
@@ -290,22 +287,17 @@ listed below.
      - A step increment after a whole phase
      - 25
 
-The bounded depth of 14 cycles therefore reaches a sweep, back-to-back hits
-at distances one to three and the Clear of a word that received a delay-16
-contribution, but not a step increment, which needs a whole phase and a
-depth of 26. Deeper bounds were not run. With every property asserted, each
-further cycle cost about twice the previous one. The sums are proven to 14
-cycles only, and the unbounded proof that they require is not met.
-
 For the induction the harness carries strengthening invariants, which the
 control task proves with the other properties. They state that the issued
-operations match the pipeline registers of both banks (macro, word, lane, weights, epoch and
-count), that the Clear walk and the sweep match the pulses, that a Clear and
-an accumulate issued together use different macros, that every queue entry
-has the epoch the harness recorded and a tag of N or N-1 with ``delay16`` set
-exactly when its slot equals its tag, that no contribution of epoch (N-1) mod
-2 is in flight during a phase, and where the tracked contribution is in each
-of its states. The router bookkeeping of the router proof is included.
+operations match the pipeline registers of both banks (macro, word, lane,
+weights, epoch and count), that the Clear walk and the sweep match the
+pulses, that a Clear and an accumulate issued together use different macros,
+that every queue entry has the epoch the harness recorded and a tag of N or
+N-1 with ``delay16`` set exactly when its slot equals its tag, that no
+contribution of epoch (N-1) mod 2 is in flight during a phase, and where the
+tracked contribution is in each of its states. The router bookkeeping of the
+router proof is included. The values task uses the forwarding properties of
+the last row of the property table as its own invariants.
 
 Limits
 ------

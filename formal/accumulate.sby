@@ -3,14 +3,11 @@
 # ============================================================================
 
 [tasks]
-control: default
-bounded: default
-cover: default
+control
 values
+cover
 
 [options]
-bounded: mode bmc
-bounded: depth 14
 control: mode prove
 control: depth 3
 values: mode prove
@@ -19,16 +16,14 @@ cover: mode cover
 cover: depth 30
 
 [engines]
-bounded: smtbmc bitwuzla
-cover: smtbmc yices
 control: smtbmc bitwuzla
-values: smtbmc yices
+values: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 read_slang -D PB_SMALL -D PB_MACROS --top accumulate_harness pb_pkg.sv fakeregfile_128x64.sv pb_ram_1r1w_128x64.sv pb_bank_router.sv pb_ring_bank_issue.sv pb_ring_bank_rmw.sv pb_ring_bank.sv router_storage.sv accumulate_queue.sv accumulate_values.sv accumulate_harness.sv
 prep -top accumulate_harness
 setundef -undriven -anyseq
-bounded: chformal -assert -remove accumulate_harness/c:* accumulate_harness/c:u_values.a_* %d
 control: chformal -remove accumulate_harness/c:u_values.*
 values: chformal -assert -assert2assume accumulate_harness/c:* accumulate_harness/c:u_values.* %d
 
