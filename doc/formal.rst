@@ -32,12 +32,12 @@ The three proofs are listed below.
      - ``pb_bank_router``
      - k-induction
      - unbounded, induction depth 4
-     - about 10 s
+     - about 12 s
    * - step
      - ``pb_step_seq``
      - k-induction
      - unbounded, induction depth 4
-     - about 17 s
+     - about 20 s
    * - accumulate
      - ``pb_bank_router``, two ``pb_ring_bank``, sequencer and table port
        environment
