@@ -224,8 +224,9 @@ Step number and window
 The block keeps N, the 16-bit number of the next step whose neuron phase has
 not completed. N is 0 after reset, increments by one (modulo 65,536) at the
 end of each neuron phase and can be written through the STEP register while no
-step is in progress. All step arithmetic below is modulo 65,536, and a slot
-number is a step number modulo 16.
+step is in progress and nothing is in flight (section 8.3). All step
+arithmetic below is modulo 65,536, and a slot number is a step number modulo
+16.
 
 When an event beat is accepted, its tag ``t`` is compared with N at that
 cycle. The outcomes are given below. An event tagged N-1 is *late* once the
@@ -802,12 +803,14 @@ to a read whose setup phase starts eight or more cycles after the write
 completes. The counters are 32 bits wide and wrap. Each counts every event, including
 several in one cycle. Error flags are sticky until cleared by writing one.
 
-A STEP write while a step is in progress is ignored and sets
-ERROR.STEP_WRITE. Otherwise N takes the written value in the second cycle
-after the access phase of the write. If the access phase is in cycle 0, an
-event accepted in cycle 1 is classified against the old N, and an event
-accepted in cycle 2 or later against the new N. A read of STEP after the write
-returns the written value. The ring is not changed, so slot ``s`` then holds
+A STEP write is taken only if no step is in progress and no event or
+contribution is in flight, where an event accepted in the cycle after the
+access phase of the write counts as in flight. Otherwise the write is ignored
+and ERROR.STEP_WRITE is set. Contributions in flight carry their epoch but not
+their step, so a new N would move them to other steps. A taken write gives N
+the written value in the second cycle after its access phase. If the access
+phase is in cycle 0, an event accepted in cycle 2 or later is classified
+against the new N. A read of STEP after the write returns N. The ring is not changed, so slot ``s`` then holds
 charge for the step in the new window that is equal to ``s`` modulo 16, and
 charge held aside for step N+16 stays held aside for the new N+16.
 
@@ -850,7 +853,8 @@ The error cases and their outcomes are listed below.
      - ERROR.STEP_PROTOCOL, handled as in section 4.1
    * - RING_CLEAR while enabled, stepping or with traffic in flight
      - Ignored, ERROR.RING_CLEAR
-   * - STEP write while a step is in progress
+   * - STEP write while a step is in progress or an event or contribution
+       is in flight
      - Ignored, ERROR.STEP_WRITE
    * - AXI4 write to the ring region
      - SLVERR
