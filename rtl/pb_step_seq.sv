@@ -318,7 +318,10 @@ module pb_step_seq
   logic step_inc_q;
   logic step_wr_err_q;
 
-  assign step_wr_ok = regs_seq_step_wr && (state_q == SEQ_IDLE);
+  // A write is refused while anything is in flight, including an event accepted
+  // in the pulse cycle. Contributions carry their epoch but not their step, so
+  // a new N would send them to other slots.
+  assign step_wr_ok = regs_seq_step_wr && (state_q == SEQ_IDLE) && inflight_empty;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
