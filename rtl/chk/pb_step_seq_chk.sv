@@ -157,19 +157,27 @@ module pb_step_seq_chk
   // ==========================================================================
   // Register commands
   // ==========================================================================
+  logic step_quiet;
+
+  assign step_quiet = !seq_regs_stepping && inflight_q[0] == '0 && inflight_q[1] == '0
+                   && !accept_q && !pb_step_seq.ingress_seq_accept;
+
   a_step_write_refused :
   assert property (@(posedge clk) disable iff (!rst_n)
-    regs_seq_step_wr && seq_regs_stepping |=> seq_regs_step_wr_err);
+    regs_seq_step_wr && !step_quiet |=> seq_regs_step_wr_err
+        && (seq_step_inc || $stable(
+      seq_step
+  )));
 
   a_step_write_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-    regs_seq_step_wr && !seq_regs_stepping |=> seq_step_change && seq_step == $past(
+    regs_seq_step_wr && step_quiet |=> seq_step_change && seq_step == $past(
       regs_seq_step_wdata
   ) && !seq_regs_step_wr_err);
 
   a_step_change_cause :
   assert property (@(posedge clk) disable iff (!rst_n) seq_step_change |-> $past(
-      (seq_regs_phase_busy && lane_seq_done == '1) || (regs_seq_step_wr && !seq_regs_stepping)
+      (seq_regs_phase_busy && lane_seq_done == '1) || (regs_seq_step_wr && step_quiet)
   ));
 
   a_ring_clear_answered :
@@ -274,6 +282,12 @@ module pb_step_seq_chk
   a_model_drained_in_phase :
   assert property (@(posedge clk) disable iff (!rst_n)
     seq_regs_phase_busy |-> queued_q[previous_epoch] + pending_q[previous_epoch] == '0);
+
+  // A taken STEP write finds nothing in flight
+  a_model_quiet_at_step_write :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_step_change && !seq_step_inc |-> $past(
+      queued_q[0] + pending_q[0] == '0 && queued_q[1] + pending_q[1] == '0 && !accept
+  ));
 
   // Done only after every lane and the egress since the phase start
   logic [NUM_BANKS-1:0] lanes_seen_q;
