@@ -289,6 +289,7 @@ module pb_core
   logic                                        seq_regs_sweep_busy;
   logic                                        seq_regs_ring_clear_err;
   logic                                        seq_regs_step_wr_err;
+  logic                                        seq_regs_step_wr_taken;
   logic                                        seq_regs_step_req_err;
   logic                                        seq_regs_step_done;
   logic                                        seq_regs_phase_cycles_valid;
@@ -327,6 +328,7 @@ module pb_core
       .seq_regs_sweep_busy        (seq_regs_sweep_busy),
       .seq_regs_ring_clear_err    (seq_regs_ring_clear_err),
       .seq_regs_step_wr_err       (seq_regs_step_wr_err),
+      .seq_regs_step_wr_taken     (seq_regs_step_wr_taken),
       .seq_regs_step_req_err      (seq_regs_step_req_err),
       .seq_regs_step_done         (seq_regs_step_done),
       .seq_regs_phase_cycles_valid(seq_regs_phase_cycles_valid),
@@ -363,6 +365,7 @@ module pb_core
       .seq_regs_sweep_busy        (seq_regs_sweep_busy),
       .seq_regs_ring_clear_err    (seq_regs_ring_clear_err),
       .seq_regs_step_wr_err       (seq_regs_step_wr_err),
+      .seq_regs_step_wr_taken     (seq_regs_step_wr_taken),
       .seq_regs_step_req_err      (seq_regs_step_req_err),
       .seq_regs_step_done         (seq_regs_step_done),
       .seq_regs_phase_cycles_valid(seq_regs_phase_cycles_valid),

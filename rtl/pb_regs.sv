@@ -38,6 +38,7 @@ module pb_regs
     input  logic                           seq_regs_sweep_busy,
     input  logic                           seq_regs_ring_clear_err,
     input  logic                           seq_regs_step_wr_err,
+    input  logic                           seq_regs_step_wr_taken,
     input  logic                           seq_regs_step_req_err,
     input  logic                           seq_regs_step_done,
     input  logic                           seq_regs_phase_cycles_valid,
@@ -204,7 +205,7 @@ module pb_regs
 
   // The sequencer loads N one cycle after the pulse of a taken STEP write. A
   // read set up in the pulse cycle returns the written value instead of the old N.
-  assign step_taken          = step_wr_q && !seq_regs_stepping;
+  assign step_taken          = seq_regs_step_wr_taken;
 
   assign regs_seq_enable     = enable_q;
   assign regs_seq_ring_clear = ring_clear_q;

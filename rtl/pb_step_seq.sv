@@ -46,6 +46,7 @@ module pb_step_seq
     output logic                                        seq_regs_sweep_busy,
     output logic                                        seq_regs_ring_clear_err,
     output logic                                        seq_regs_step_wr_err,
+    output logic                                        seq_regs_step_wr_taken,
     output logic                                        seq_regs_step_req_err,
     output logic                                        seq_regs_step_done,
     output logic                                        seq_regs_phase_cycles_valid,
@@ -359,6 +360,7 @@ module pb_step_seq
   assign seq_step_inc           = step_inc_q;
   assign seq_ingress_drain_done = drain_done_q;
   assign seq_regs_step_wr_err   = step_wr_err_q;
+  assign seq_regs_step_wr_taken = step_wr_ok;
   assign seq_regs_step_req_err  = step_req_err_q;
 
   // ==========================================================================
