@@ -66,6 +66,7 @@ module step_harness
   logic                                        seq_regs_sweep_busy;
   logic                                        seq_regs_ring_clear_err;
   logic                                        seq_regs_step_wr_err;
+  logic                                        seq_regs_step_wr_taken;
   logic                                        seq_regs_step_req_err;
   logic                                        seq_regs_step_done;
   logic                                        seq_regs_phase_cycles_valid;
@@ -104,6 +105,7 @@ module step_harness
       .seq_regs_sweep_busy        (seq_regs_sweep_busy),
       .seq_regs_ring_clear_err    (seq_regs_ring_clear_err),
       .seq_regs_step_wr_err       (seq_regs_step_wr_err),
+      .seq_regs_step_wr_taken     (seq_regs_step_wr_taken),
       .seq_regs_step_req_err      (seq_regs_step_req_err),
       .seq_regs_step_done         (seq_regs_step_done),
       .seq_regs_phase_cycles_valid(seq_regs_phase_cycles_valid),
@@ -217,27 +219,50 @@ module step_harness
   // ==========================================================================
   // Step number
   // ==========================================================================
-  // A taken STEP write reaches N one cycle after its pulse, with the change
-  // flag, and N moves only while that flag is high
+  // A STEP write is taken only when the unit is idle, the model holds nothing
+  // in either epoch and no event is accepted in the pulse cycle. It reaches N
+  // one cycle after its pulse, with the change flag, and N moves only while
+  // that flag is high.
+  logic              step_quiet;
+  logic              counters_quiet;
   logic              step_taken_q;
+  logic              step_refused_q;
+  logic              counters_quiet_q;
   logic [STEP_W-1:0] step_written_q;
   logic [STEP_W-1:0] step_seen_q;
 
+  assign step_quiet = !seq_regs_stepping && !ingress_seq_accept
+                   && queued_q[0] + pending_q[0] == '0 && queued_q[1] + pending_q[1] == '0;
+
+  assign counters_quiet = u_step_seq.inflight_q[0] == '0 && u_step_seq.inflight_q[1] == '0
+                       && !u_step_seq.accept_q && !ingress_seq_accept;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      step_taken_q   <= 1'b0;
-      step_written_q <= '0;
-      step_seen_q    <= '0;
+      step_taken_q     <= 1'b0;
+      step_refused_q   <= 1'b0;
+      counters_quiet_q <= 1'b0;
+      step_written_q   <= '0;
+      step_seen_q      <= '0;
     end else begin
-      step_taken_q   <= regs_seq_step_wr && !seq_regs_stepping;
-      step_written_q <= regs_seq_step_wdata;
-      step_seen_q    <= seq_step;
+      step_taken_q     <= regs_seq_step_wr && step_quiet;
+      step_refused_q   <= regs_seq_step_wr && !step_quiet;
+      counters_quiet_q <= counters_quiet;
+      step_written_q   <= regs_seq_step_wdata;
+      step_seen_q      <= seq_step;
     end
   end
 
   a_step_write_lands :
   assert property (@(posedge clk) !rst_n || !step_taken_q
-      || (seq_step_change && seq_step == step_written_q));
+      || (seq_step_change && seq_step == step_written_q && !seq_regs_step_wr_err));
+
+  a_step_write_refused :
+  assert property (@(posedge clk) !rst_n || !step_refused_q
+      || (seq_regs_step_wr_err && (seq_step_inc || seq_step == step_seen_q)));
+
+  a_step_write_quiet :
+  assert property (@(posedge clk) !rst_n || !seq_step_change || seq_step_inc || counters_quiet_q);
 
   a_step_moves_on_change :
   assert property (@(posedge clk) !rst_n || seq_step_change || seq_step == step_seen_q);
