@@ -284,9 +284,14 @@ module pb_step_seq_chk
     seq_regs_phase_busy |-> queued_q[previous_epoch] + pending_q[previous_epoch] == '0);
 
   // A taken STEP write finds nothing in flight
+  logic model_quiet;
+
+  assign model_quiet = queued_q[0] + pending_q[0] == '0 && queued_q[1] + pending_q[1] == '0
+                    && !accept;
+
   a_model_quiet_at_step_write :
   assert property (@(posedge clk) disable iff (!rst_n) seq_step_change && !seq_step_inc |-> $past(
-      queued_q[0] + pending_q[0] == '0 && queued_q[1] + pending_q[1] == '0 && !accept
+      model_quiet
   ));
 
   // Done only after every lane and the egress since the phase start
