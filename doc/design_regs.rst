@@ -41,8 +41,8 @@ cycle, and the sequencer decides on the ring clear with that ENABLE. A STEP
 write raises ``regs_seq_step_wr`` for one cycle with the written value on
 ``regs_seq_step_wdata``. The sequencer decides whether the write is taken,
 and STEP reads return ``seq_regs_step``. The sequencer loads N one cycle after
-the pulse, so a STEP read set up in the pulse cycle of a taken write (pulse
-high, ``seq_regs_stepping`` low) returns ``regs_seq_step_wdata`` instead.
+the pulse, so a STEP read set up in the pulse cycle of a taken write
+(``seq_regs_step_wr_taken`` high) returns ``regs_seq_step_wdata`` instead.
 STATUS is built from the sequencer levels and the pending flag of the profile
 logic, and PHASE_CYCLES is loaded when ``seq_regs_phase_cycles_valid`` is
 high.

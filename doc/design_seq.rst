@@ -102,24 +102,37 @@ Step number
 
 N increments at the end of the cycle in which the last lane reports, and
 ``seq_step_inc`` and ``seq_step_change`` are high in the first cycle that shows
-the new value. The banks return their clear pointers on ``seq_step_inc``. A
-STEP write is taken only in IDLE. The written value is loaded into the N
-register at the end of the cycle of ``regs_seq_step_wr``, and
-``seq_step_change`` is high in the next cycle, the second after the APB access
-phase. The ingress, the banks, the egress and the registers all see the new N
-in that cycle, and an event accepted in the cycle of the pulse is classified
-against the old N. The value is not passed on in the pulse cycle, because that
-would make a path from the register file through the sequencer into the
-ingress, the banks and the egress. A STEP read set up in the pulse cycle takes
-the written value from the register file (section 10.2).
+the new value. The banks return their clear pointers on ``seq_step_inc``.
+
+A STEP write is taken only in IDLE with nothing in flight, which is the
+``inflight_empty`` term of the idle and ring clear tests (both counters zero,
+``accept_q`` low and no acceptance in the pulse cycle). A contribution carries
+its epoch but not its step, and the ring bank picks the wrap stage or a slot
+from the epoch parity, so a new N taken with traffic in flight would move
+charge to other steps. The counters cover every place such a contribution can
+be. An event is counted from its acceptance (through ``accept_q`` for the
+first two cycles) until its lookup, which adds its list length, and a
+contribution is retired only by the ring bank's accumulate write to a slot or
+to the wrap stage. The event queue, the lookup, the descriptor queue, the
+fetch, the router queues and the bank pipeline are therefore all inside the
+count.
+
+The written value is loaded into the N register at the end of the cycle of
+``regs_seq_step_wr``, and ``seq_step_change`` is high in the next cycle, the
+second after the APB access phase. The ingress, the banks, the egress and the
+registers all see the new N in that cycle. An event accepted in the pulse cycle
+refuses the write, so no event is classified across a written change of N. The
+value is not passed on in the pulse cycle, because that would make a path from
+the register file through the sequencer into the ingress, the banks and the
+egress. A STEP read set up in the pulse cycle takes the written value from the
+register file (section 10.2) when ``seq_regs_step_wr_taken`` is high. That
+output is ``step_wr_ok`` itself, so the event port's tag compare reaches the
+read data flops of the register file in the pulse cycle.
 
 The change is raised even when the value is unchanged, so the ingress forgets
-that it has seen an event tagged N. A STEP write in any other state is ignored
-and pulses ``seq_regs_step_wr_err``. A request in the same cycle as a STEP
-write waits one cycle, so the drain always uses the new N. An event accepted in
-the pulse cycle is counted in the epoch of its tag like any other, and the
-drain flag is already low then, because it is only ever high from a drain to
-the end of that phase.
+that it has seen an event tagged N. A STEP write that is not taken leaves N
+unchanged and pulses ``seq_regs_step_wr_err``. A request in the same cycle as a
+STEP write waits one cycle, so the drain always uses the new N.
 
 Barrier handshake errors
 ------------------------
@@ -192,7 +205,9 @@ The status levels and pulses given to the registers are listed below.
 The checker asserts the drain rule at the phase start (counter and
 ``accept_q``) and through the phase, that neither counter underflows or
 overflows, the lane lockstep, the ``step_done`` rules of both handshake cases,
-and that sweeps and STEP writes happen only when allowed. A fall of
+that sweeps happen only when allowed, and that a STEP write is taken exactly
+when the sequencer is idle with nothing in flight and otherwise sets the error
+and leaves N unchanged. A fall of
 ``step_req`` is checked for ``seq_regs_step_req_err`` only from the second
 cycle after reset, because the sequencer starts from a cleared copy of
 ``step_req``.
