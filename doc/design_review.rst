@@ -11,7 +11,8 @@ The plan of the block was reviewed against the requirements before any RTL
 was written, by working concrete cases through it: operations that meet on
 the same state, full queues, errors and resets in mid-operation, and the
 budgets. The RTL was later reviewed in the same way ahead of layout (rows 9
-to 14). Each fault that could be shown with a failing case is listed below
+to 14), and row 15 was found by reasoning while the accumulation proof was
+written. Each fault that could be shown with a failing case is listed below
 with the fix made and the test or run that covers it.
 
 .. list-table::
@@ -156,6 +157,18 @@ with the fix made and the test or run that covers it.
      - documentation
      - The target is named.
      - not applicable
+   * - 15
+     - A STEP write of N+2 while a delay-16 contribution tagged N is in
+       flight. Its epoch matches the parity of N+2, so the bank sends it to
+       the wrap stage, and the next phase moves it into slot (N+2) mod 16
+       instead of slot N mod 16. Any STEP write with traffic in flight can
+       move charge to another step in the same way.
+     - data corruption
+     - A STEP write is taken only with no step in progress and both
+       in-flight counters empty, counting an event accepted in the cycle
+       after the write. Otherwise it is refused with ERROR.STEP_WRITE.
+     - step proof ``a_step_write_quiet``, ``a_step_write_refused``;
+       ``top_regs`` and ``top_step`` STEP write tests
 
 Points worked through and found sound
 =====================================

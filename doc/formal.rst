@@ -311,13 +311,14 @@ ring read overtaken by a sweep is not compared. The table port's own request
 timing is outside the proof, which keeps ring reads as free requests. The
 proof runs at ``PB_SMALL`` with 4 ring words per bank.
 
-A STEP write while a delay-16 contribution of tag N is queued can move it to
-the wrong slot. The bank sends a delay-16 contribution to the stage when its
-epoch equals the parity of N. After a write of N+2 a contribution tagged N
-with a delay of 16, due at the new N+14, goes to the stage and is moved into
-slot (N+2) mod 16 by the next phase, instead of landing in slot N mod 16. The
-interface specification does not forbid the write with contributions in
-flight.
+A STEP write with a delay-16 contribution of tag N still queued would move
+it to the wrong slot, because the bank sends such a contribution to the stage
+when its epoch equals the parity of N. After a write of N+2 it would go to the
+stage and be moved into slot (N+2) mod 16 by the next phase. The interface
+specification therefore refuses a STEP write while any event or contribution
+is in flight (Phoebe-SNN neuron engine: interface, section Control and
+status), and the sequencer proof shows that a taken write finds both
+in-flight counters empty, so the accumulation environment issues none.
 
 Properties in simulation
 ========================

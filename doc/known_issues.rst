@@ -60,7 +60,10 @@ and a reason each. None of them is known to corrupt data or hang the block.
        protocol model and the ring bank testbench assume, so it needs its
        own review.
    * - Other paths across three units
-     - The bank sweep flag and ENABLE reach the ingress and the table port
+     - An event accepted in the pulse cycle of a STEP write decides whether
+       the write is taken, and so reaches the STEP read data register
+       through the sequencer. The bank sweep flag and ENABLE reach the
+       ingress and the table port
        through the sequencer's dispatch enable, the sequencer state reaches
        the table port through the ingress axon grant, and a bank Clear
        reaches the table port through the lane grant, all with more than
