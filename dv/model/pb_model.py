@@ -430,8 +430,11 @@ class PbModel:
     def write_error(self, value):
         self.errors &= ~value & 0x3F
 
-    def write_step(self, value, stepping=False):
-        if stepping:
+    def write_step(self, value, stepping=False, in_flight=False):
+        """STEP write. in_flight tells whether an event or contribution is in
+        flight, counting an event accepted in the cycle after the access
+        phase, which only the caller knows."""
+        if stepping or in_flight:
             self.errors |= ERROR_STEP_WRITE
         else:
             self.set_step_value(value)

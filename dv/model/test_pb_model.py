@@ -294,6 +294,20 @@ def test_step_write_while_stepping():
     assert model.step == 77
 
 
+def test_step_write_in_flight():
+    model = PbModel()
+    model.set_step_value(40)
+    model.profiles[0] = Profile(0, 3, 0, 0)
+    load(model, 1, 0, [(7, 16, 5)])
+    model.event(1, 40)
+    model.write_step(42, in_flight=True)
+    assert model.step == 40
+    assert model.errors == pm.ERROR_STEP_WRITE
+    fired = [model.run_step() for _ in range(17)]
+    assert [i for i, neurons in enumerate(fired) if neurons] == [16]
+    assert model.spikes[16] == (56, [7])
+
+
 # ============================================================================
 # Lists
 # ============================================================================

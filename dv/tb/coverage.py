@@ -32,6 +32,7 @@ ERROR_ROWS = (
     "step_req_while_done",
     "ring_clear_refused",
     "step_write_while_stepping",
+    "step_write_in_flight",
     "axi_ring_write",
     "axi_unmapped",
     "apb_unmapped",

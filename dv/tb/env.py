@@ -112,6 +112,7 @@ class PbEnv:
         self.apb.return_int = True
         self.apb_gaps = 0.0
         self.last_write_cycle = -WRITE_EFFECT_CYCLES
+        self.step_write_first_cycle = None
 
         # The drivers log every transfer at INFO, which slows long runs
         for driver_log in (self.events.log, self.spikes.log, self.axi.write_if.log, self.axi.read_if.log, self.apb.log):
@@ -408,17 +409,26 @@ class PbEnv:
     async def enable(self, on=True):
         await self.write_ctrl(on)
 
-    async def write_step(self, value, stepping=False):
+    async def write_step(self, value, stepping=False, in_flight=False):
+        """STEP write. The caller states whether a step is in progress and
+        whether traffic is in flight, and must have arranged either case for
+        certain. A beat accepted in the cycle after the access phase makes
+        the write refused in any case."""
         applied = cocotb.start_soon(self._second_cycle_after_step_write())
         await self.write_reg("STEP", value)
-        await applied
-        self.model.write_step(value, stepping)
+        beat_in_first_cycle = await applied
+        in_flight = in_flight or beat_in_first_cycle
+        self.model.write_step(value, stepping, in_flight)
         if stepping:
             cover_error("step_write_while_stepping")
+        if in_flight and not stepping:
+            cover_error("step_write_in_flight")
+        return not (stepping or in_flight)
 
     async def _second_cycle_after_step_write(self):
         # N moves in the second cycle after the access phase. The monitor has
-        # classified the beats of the first cycle by the falling edge after it.
+        # classified the beats of the first cycle by the falling edge after it,
+        # so a beat stamped with the current cycle was accepted in that cycle.
         dut = self.dut
         step_word = self.regs.offset("STEP") >> 2
         while True:
@@ -432,6 +442,8 @@ class PbEnv:
                 break
         await RisingEdge(dut.clk)
         await FallingEdge(dut.clk)
+        self.step_write_first_cycle = self.cycle
+        return bool(self.accepted) and self.accepted[-1][0] == self.cycle
 
     async def clear_errors(self, mask=0x3F):
         """W1C of ERROR, mask given in the specification's bit order."""

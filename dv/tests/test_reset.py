@@ -454,7 +454,10 @@ async def test_reset_in_apb_access(dut):
     # access of the first cycle
     for phase in ("apb_setup", "apb_access"):
         for write, address, value in targets:
+            # The event offered at the last reset waits for ENABLE, and a STEP
+            # write while it is in flight is refused
             await env.enable()
+            await env.wait_idle()
             await env.write_step(0x0100)
             await RisingEdge(dut.clk)
             env.apb.setup(write, address, value)

@@ -859,13 +859,15 @@ async def step_write_boundary(dut):
 
     # Beats alternate between the two tags, one a cycle, through the write.
     # Each tag is out of the other window, so every outcome shows which N
-    # classified it.
+    # classified it. With traffic in flight the write is refused, and every
+    # beat stays with the old N.
     env.send_events([(index % 2, new_step if index % 2 else old_step) for index in range(24)])
     await wait_cycles(env, 6)
-    await env.write_step(new_step)
+    await env.write_step(new_step, in_flight=True)
     access = env.last_write_cycle
     await env.wait_events_sent()
     await env.check_all(neurons=[], ring_neurons=range(8))
+    env.check(env.model.step == old_step, "model took a STEP write with traffic in flight")
 
     # The monitor stamps a beat with the cycle count at the edge after it
     stamps = {cycle - access - 1 for cycle, _, _, _ in env.accepted}
