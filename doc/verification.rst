@@ -92,6 +92,11 @@ that every outcome the model gives is the only one the specification allows.
   where a test writes during a step on purpose or offers events across a
   STEP write. The testbench applies a STEP write to the model in the cycle in
   which the specification says N takes the written value.
+* A STEP write that is meant to be taken follows a read of STATUS.IDLE set,
+  or a start with no traffic. One that is meant to be refused for traffic
+  follows the acceptance of a 4,095-entry list by fewer than 100 cycles, or
+  has an event accepted in the cycle after its access phase, which the
+  testbench sees at the port and counts as in flight in any case.
 * A read of STATUS, ERROR or a counter starts at least eight cycles after
   the last register write, the latency the specification gives for the
   effect of a write.
@@ -168,8 +173,8 @@ neurons in 64-bit integers.
 
 The caller supplies what the model cannot know: the acceptance order, whether
 the drain of the current step has completed, whether a step is in progress
-at a STEP write, whether a ring clear is allowed, and whether a profile write
-falls inside a phase.
+or traffic is in flight at a STEP write, whether a ring clear is allowed, and
+whether a profile write falls inside a phase.
 
 The self-tests run with ``python -m pytest dv/model`` outside the simulator.
 They cover every worked example of the neuron model, half-up rounding of the
@@ -312,7 +317,8 @@ phase updates every neuron, and run the barrier model. They are listed below.
      - Events on axons 0 and 1, one a cycle, alternating between tags N and
        N+5 while STEP is written to N+5. Each beat is accepted in one window
        and out of the other, and beats must fall in the first and the second
-       cycle after the access phase.
+       cycle after the access phase. The write must be refused, so every beat
+       is classified against N.
      -
    * - ``step_case_s1_ahead_then_late``
      - Step protocol model case S-1: an event tagged N, then one tagged N-1,

@@ -258,6 +258,23 @@ ring against the model. The tests are listed below.
    * - ``test_step_write_while_stepping``
      - STEP writes during a drain, a phase and with ``step_done`` high, then
        events classified against the N that the step left.
+   * - ``test_step_write_delay16_in_flight``
+     - A 4,095-entry list into bank 2 and behind it 24 delay-16 weights
+       tagged N into the same bank, then a STEP write of N+2 within 100
+       cycles of the first event. The write must be refused, STEP must read
+       N in the next transfer and ERROR.STEP_WRITE must be set. Over the
+       next 17 steps every charge and spike must match the model, with the
+       delay-16 weights firing at step N+16.
+   * - ``test_step_write_event_and_queue``
+     - A STEP write of N+3 with a 4,095-entry list queued in bank 1, and from
+       idle with one event accepted in the cycle after the access phase.
+       Both writes must be refused, with N, the counters and the ring
+       unchanged, and later events must be classified against the old N.
+   * - ``test_step_write_idle``
+     - A STEP write of N+7 with STATUS.IDLE read set and events offered so
+       that the first is accepted in the second cycle after the access
+       phase. The write must be taken, and these events must be classified
+       against the new N.
    * - ``test_axi_slverr``
      - Ring writes of every size and burst type, WRAP of 3, 5 and 32 beats,
        WRAP from unaligned starts, the reserved burst type and sizes of 16

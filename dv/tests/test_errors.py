@@ -3,7 +3,7 @@
 # ============================================================================
 
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge
 from cocotbext.axi import AxiStreamFrame
 
 import dv.model.pb_model as pm
@@ -447,6 +447,172 @@ async def test_step_write_while_stepping(dut):
         env.send_events([(1, step - 1), (1, step), (1, step + 4), (1, step - 6)])
         await check_counts(env, f"after {point}")
     await env.check_all(neurons=ALL, ring_neurons=POOL)
+    await env.finish()
+
+
+# ============================================================================
+# STEP writes with traffic in flight
+# ============================================================================
+# Neither a bank nor the fetch can retire a 4,095-entry list within this many
+# cycles of its event, so a write this soon finds it in flight.
+LONG_LIST_CYCLES = 100
+
+
+def bank_neurons(bank, count=None):
+    neurons = range(bank, pm.NUM_NEURONS, pm.NUM_BANKS)
+    return neurons if count is None else neurons[:count]
+
+
+def long_bank_list(rng, bank, delays=(1,)):
+    return random_entries(rng, 4095, delays=delays, weights=(-3, 3), neurons=bank_neurons(bank))
+
+
+async def send_and_accept(env, events):
+    """Send events and return the cycle the first one was accepted in."""
+    count = len(env.accepted)
+    env.send_events(events)
+    while len(env.accepted) < count + len(events):
+        await RisingEdge(env.dut.clk)
+    return env.accepted[count][0]
+
+
+async def refused_step_write(env, value, accepted_cycle, note):
+    """STEP write a few cycles after a long list was accepted, then STEP read
+    in the next transfer."""
+    old_step = env.model.step
+    await env.apb.write(env.regs.offset("STEP"), value)
+    written = env.apb.last.end_cycle
+    env.check(env.cycle - accepted_cycle < LONG_LIST_CYCLES, f"{note}: STEP write too late to find the list in flight")
+    seen = await env.apb.read(env.regs.offset("STEP"))
+    env.check(env.apb.last.setup_cycle == written + 1, f"{note}: STEP read did not follow the write at once")
+    env.check(seen == old_step, f"{note}: STEP reads {seen:#x} right after a refused write, N is {old_step:#x}")
+    env.model.write_step(value, in_flight=True)
+    cover_error("step_write_in_flight")
+    await env.check_reg("STEP")
+    await check_error(env, note)
+
+
+async def event_in_cycle(env, cycle, events):
+    """Offer events so that the first is on the port in the given cycle after
+    the access phase of the next STEP write."""
+    dut = env.dut
+    step_word = env.regs.offset("STEP") >> 2
+    while True:
+        await FallingEdge(dut.clk)
+        access = level(dut.s_apb_psel) == 1 and level(dut.s_apb_penable) == 1 and level(dut.s_apb_pwrite) == 1
+        if access and level(dut.s_apb_paddr) >> 2 == step_word:
+            break
+    await wait_cycles(env, cycle - 1)
+    env.send_events(events)
+
+
+@cocotb.test()
+async def test_step_write_delay16_in_flight(dut):
+    env = ControlEnv(dut)
+    rng = env.random
+    fire = pm.Profile(0, 40, 0, 0)
+    await env.start(profiles={0: QUIET, 1: fire, **{index: QUIET for index in range(2, pm.NUM_PROFILES)}})
+    targets = list(bank_neurons(2, 512)[-24:])
+    states = {neuron: (0, 0, 0) for neuron in ALL}
+    states.update({neuron: (0, 0, 1) for neuron in targets})
+    await env.load_neurons(states)
+    space = SynapseSpace(rng, start=2000)
+    lists = {
+        0: (space.take(4095), long_bank_list(rng, 2)),
+        1: (space.take(len(targets)), [(neuron, 16, rng.randint(40, 127)) for neuron in targets]),
+    }
+    await env.load_lists(lists)
+    step = 0x0230
+    await env.write_step(step)
+
+    # The delay-16 list queues behind the long list in bank 2
+    accepted = await send_and_accept(env, [(0, step), (1, step)])
+    await refused_step_write(env, step + 2, accepted, "STEP write of N+2 over a delay-16 weight")
+    cover_case("step_write_in_flight_list")
+
+    # Every weight lands at step N+16 and fires there
+    await env.wait_idle()
+    await env.check_all(neurons=ALL, ring_neurons=ALL)
+    for _ in range(17):
+        await env.barrier.step()
+    fired = {step: neurons for step, neurons in env.model.spikes}
+    env.check(fired.get(step + 16) == sorted(targets), "model: the delay-16 weights do not fire at step N+16")
+    await env.check_all(neurons=ALL, ring_neurons=ALL)
+    await env.finish()
+
+
+@cocotb.test()
+async def test_step_write_event_and_queue(dut):
+    env = ControlEnv(dut)
+    rng = env.random
+    await start(env)
+    space = SynapseSpace(rng, start=12000)
+    lists = {
+        0: (space.take(4095), long_bank_list(rng, 1, delays=range(1, 17))),
+        1: (space.take(6), random_entries(rng, 6, neurons=POOL)),
+    }
+    await env.load_lists(lists)
+    step = 0x4000
+    await env.write_step(step)
+
+    # Contributions queued in bank 1
+    accepted = await send_and_accept(env, [(0, step), (0, step - 1)])
+    await refused_step_write(env, step + 3, accepted, "STEP write with bank 1 queued")
+    cover_case("step_write_in_flight_queue")
+    await check_counts(env, "after a STEP write with bank 1 queued", ring_neurons=ALL)
+    await clear_error(env)
+
+    # An event accepted in the cycle after the access phase, from idle
+    await env.wait_idle()
+    count = len(env.accepted)
+    offer = cocotb.start_soon(event_in_cycle(env, 1, [(1, step)]))
+    taken = await env.write_step(step + 5)
+    await offer
+    await env.wait_events_sent()
+    env.check(not taken, "event not accepted in the cycle after the STEP write")
+    env.check(len(env.accepted) == count + 1, "event accepted before the STEP write")
+    cover_case("step_write_in_flight_event")
+    await env.check_reg("STEP")
+    await check_counts(env, "after a STEP write with an event just accepted", ring_neurons=ALL)
+
+    # The window is still the old one
+    env.send_events([(1, step), (1, step + 3), (1, step + 5), (1, step - 1)])
+    await check_counts(env, "after events behind the refused write", ring_neurons=ALL)
+    await env.barrier.step()
+    await env.check_all(neurons=ALL, ring_neurons=ALL)
+    await env.finish()
+
+
+@cocotb.test()
+async def test_step_write_idle(dut):
+    env = ControlEnv(dut)
+    rng = env.random
+    await start(env, firing=rng.sample(range(pm.NUM_NEURONS), 30))
+    space = SynapseSpace(rng, start=30000)
+    lists = {axon: (space.take(8), random_entries(rng, 8, neurons=POOL)) for axon in range(3)}
+    await env.load_lists(lists)
+    step = 0x0FFE
+    await env.write_step(step)
+    env.send_events([(0, step), (1, step - 1)])
+    await env.wait_idle()
+    status = await env.status()
+    env.check(status & env.mask("STATUS", "IDLE"), f"STATUS {status:#x} shows no idle before the write")
+
+    # Beats from the second cycle after the access phase see the new N
+    new_step = step + 7
+    events = [(2, new_step), (1, step), (0, new_step - 1), (2, new_step)]
+    count = len(env.accepted)
+    offer = cocotb.start_soon(event_in_cycle(env, 2, events))
+    taken = await env.write_step(new_step)
+    await offer
+    await env.wait_events_sent()
+    first = env.accepted[count][0] - env.step_write_first_cycle + 1 if len(env.accepted) > count else None
+    env.check(taken and first == 2, f"first event accepted in cycle {first} after the STEP write, not in cycle 2")
+    await env.check_reg("STEP")
+    await check_counts(env, "after a STEP write while idle", ring_neurons=ALL)
+    env.check(env.model.counters["out_of_window"] == 1, "model: the old tag is not out of the new window")
+    await env.barrier.step()
+    await env.check_all(neurons=ALL, ring_neurons=ALL)
     await env.finish()
 
 
