@@ -46,6 +46,7 @@ module pb_step_seq
     output logic                                        seq_regs_sweep_busy,
     output logic                                        seq_regs_ring_clear_err,
     output logic                                        seq_regs_step_wr_err,
+    output logic                                        seq_regs_step_wr_taken,
     output logic                                        seq_regs_step_req_err,
     output logic                                        seq_regs_step_done,
     output logic                                        seq_regs_phase_cycles_valid,
@@ -318,7 +319,10 @@ module pb_step_seq
   logic step_inc_q;
   logic step_wr_err_q;
 
-  assign step_wr_ok = regs_seq_step_wr && (state_q == SEQ_IDLE);
+  // A write is refused while anything is in flight, including an event accepted
+  // in the pulse cycle. Contributions carry their epoch but not their step, so
+  // a new N would send them to other slots.
+  assign step_wr_ok = regs_seq_step_wr && (state_q == SEQ_IDLE) && inflight_empty;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -356,6 +360,7 @@ module pb_step_seq
   assign seq_step_inc           = step_inc_q;
   assign seq_ingress_drain_done = drain_done_q;
   assign seq_regs_step_wr_err   = step_wr_err_q;
+  assign seq_regs_step_wr_taken = step_wr_ok;
   assign seq_regs_step_req_err  = step_req_err_q;
 
   // ==========================================================================
