@@ -62,13 +62,13 @@ and a reason each. None of them is known to corrupt data or hang the block.
    * - Other paths across three units
      - An event accepted in the pulse cycle of a STEP write decides whether
        the write is taken, and so reaches the STEP read data register
-       through the sequencer. The bank sweep flag and ENABLE reach the
-       ingress and the table port
+       through the sequencer (about +473 ps before layout in ``make synth``).
+       The bank sweep flag and ENABLE reach the ingress and the table port
        through the sequencer's dispatch enable, the sequencer state reaches
        the table port through the ingress axon grant, and a bank Clear
-       reaches the table port through the lane grant, all with more than
-       1 ns of slack before layout. Registering them changes accumulation
-       figures or the phase length.
+       reaches the table port through the lane grant. These have more than
+       1 ns of slack before layout, and registering them changes
+       accumulation        figures or the phase length.
    * - Ring read latency bound met without margin
      - Under traffic almost every one-beat ring read takes exactly the
        specification's 17 cycles (``make test SUITE=top_step``), so any

@@ -63,7 +63,7 @@ CI runs `bash .ci/run`, which installs the Python packages into a venv under
 | `make elab` | synthesis read of the whole design: no latch, loop, undriven or multiply driven net |
 | `make mutants` | the mutants of the units listed in `MUTANT_UNITS` |
 | `make coverage` | every suite on Verilator with line and branch coverage and the cover points |
-| `make formal` | the SymbiYosys proofs of the router and the sequencer, and a bounded accumulation proof |
+| `make formal` | the SymbiYosys proofs, by k-induction at reduced size, of the router, the sequencer and the accumulation path (router and two ring banks) |
 | `make model` | the Murphi protocol models (outside CI) |
 | `make synth` | full-size synthesis at 400 MHz, slow corner (outside CI) |
 | `make pnr` | synthesis, full-size layout at both corners, the layout report and `make pnr-signoff` (outside CI) |
