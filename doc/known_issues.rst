@@ -68,7 +68,7 @@ and a reason each. None of them is known to corrupt data or hang the block.
        the table port through the ingress axon grant, and a bank Clear
        reaches the table port through the lane grant. These have more than
        1 ns of slack before layout, and registering them changes
-       accumulation        figures or the phase length.
+       accumulation figures or the phase length.
    * - Ring read latency bound met without margin
      - Under traffic almost every one-beat ring read takes exactly the
        specification's 17 cycles (``make test SUITE=top_step``), so any
