@@ -92,10 +92,9 @@ arm.
 Results
 =======
 
-The figures below were measured by ``make coverage`` at commit ``512c55e``,
-with 10 suites and 90 tests on Verilator, all of which passed. The run took
-8.9 minutes on two parallel jobs with the compiler cache filled, and the
-run before it, with an empty cache, took 9.6 minutes.
+The figures below were measured by ``make coverage`` on the RTL of this
+release, with 10 suites and 127 tests on Verilator, all of which passed. The
+run took 10.9 minutes on two parallel jobs without a compiler cache.
 
 .. list-table::
    :header-rows: 1
@@ -123,8 +122,8 @@ run before it, with an empty cache, took 9.6 minutes.
      - 50 of 50
      - 16 of 16
    * - ``rtl/pb_ingress.sv``
-     - 38 of 39
-     - 18 of 18
+     - 47 of 47
+     - 24 of 24
    * - ``rtl/pb_neuron_lane.sv``
      - 137 of 137
      - 58 of 58
@@ -133,7 +132,7 @@ run before it, with an empty cache, took 9.6 minutes.
      - none left
    * - ``rtl/pb_regs.sv``
      - 105 of 105
-     - 42 of 42
+     - 44 of 44
    * - ``rtl/pb_ring_bank.sv``
      - 26 of 26
      - 10 of 10
@@ -147,8 +146,8 @@ run before it, with an empty cache, took 9.6 minutes.
      - 44 of 44
      - 18 of 18
    * - ``rtl/pb_step_seq.sv``
-     - 135 of 135
-     - 50 of 50
+     - 134 of 134
+     - 48 of 48
    * - ``rtl/pb_syn_fetch_mem.sv``
      - 30 of 30
      - 14 of 14
@@ -174,11 +173,11 @@ run before it, with an empty cache, took 9.6 minutes.
      - 122 of 125
      - 56 of 60
    * - Total
-     - 1,288 of 1,292 (99.7 %)
-     - 522 of 526 (99.2 %)
+     - 1,296 of 1,299 (99.8 %)
+     - 528 of 532 (99.2 %)
 
-Every bin of the seven cover points then in the test plan was hit (163
-bins). The uncovered code is listed below with the stimulus that reaches it.
+Every bin of the 15 cover points of the test plan was hit (225 bins). The
+uncovered code is listed below with the stimulus that reaches it.
 
 .. list-table::
    :header-rows: 1
@@ -186,9 +185,6 @@ bins). The uncovered code is listed below with the stimulus that reaches it.
 
    * - Code
      - Stimulus that reaches it
-   * - ``pb_ingress.sv``, wait count of the axon table port
-     - AXI4 accesses to the axon table while the event stream keeps
-       dispatch busy, long enough for the wait count to force a grant
    * - ``pb_table_port_wr.sv``, stale neuron pair read
      - Partial AXI4 writes to neuron states whose read-modify-write is
        overtaken by the start of a phase, both while the read is

@@ -59,7 +59,7 @@ lie at the same offset to the tracks as those of bank 0. At a pitch of
 ended with some 7,200 violations on M4 at the pins of those columns.
 
 The flow's automatic macro placer was tried first, on the same die and the
-netlist before the merge of the ring read and reset changes. The router
+netlist before the ring read buffer and the reset ready flops. The router
 ended with 7,421 violations, nearly all on M4, and with unrouted nets.
 
 Constraints
@@ -104,8 +104,8 @@ checks this.
 Results
 =======
 
-The figures below were measured by ``make pnr`` on the merge of the ring
-read and reset branches (commit ``878316d``), at 4 cores.
+The figures below were measured by ``make pnr`` on the RTL of this release,
+at 4 cores.
 ``syn/pnr_report.py`` prints them from the flow's reports, and the run fails
 unless every target is met.
 
@@ -118,25 +118,25 @@ unless every target is met.
      - Measured
    * - Worst setup slack, WC
      - 0 ps or more
-     - +381.4 ps
+     - +384.6 ps
    * - Worst setup slack, BC
      - 0 ps or more
-     - +1,141.6 ps
+     - +1,137.7 ps
    * - Worst hold slack, WC
      - 0 ps or more
-     - +62.6 ps
+     - +56.1 ps
    * - Worst hold slack, BC
      - 0 ps or more
-     - +16.4 ps
+     - +16.6 ps
    * - Total negative slack, setup and hold, both corners
      - 0 ps
      - 0 ps
    * - Reset recovery paths, WC and BC
      - 0 ps or more
-     - +527.9 ps, +1,176.1 ps
+     - +449.5 ps, +1,137.7 ps
    * - Reset removal paths, WC and BC
      - 0 ps or more
-     - +468.2 ps, +225.9 ps
+     - +457.6 ps, +212.7 ps
    * - Router DRC violations
      - 0
      - 0
@@ -145,7 +145,7 @@ unless every target is met.
      - 0
    * - Cells, without fill and tap cells (of which registers)
      -
-     - 119,998 (16,874)
+     - 118,798 (16,875)
    * - Macros
      - 98
      - 98
@@ -157,14 +157,13 @@ unless every target is met.
      - 55.7 %
 
 Slack is taken from the flow's extracted parasitics after detailed routing.
-The cells include 16,624 buffers and 4,759 inverters added by timing repair.
-Of the buffers, 11,733 were inserted for hold (6,783 at the clock tree step
-and 4,950 after global routing). 3,155 of them are on paths from input
-ports, whose minimum delay of 40 ps is referred to the clock at the port,
-while the flops see the clock 270 ps to 420 ps later. The rest are on
-internal paths, whose causes have not been analysed. The whole flow took
-about 6 minutes of wall time on 4 cores (6 min 4 s and 6 min 24 s in two
-runs on a loaded machine) and at most 2.9 GB.
+The cells include the buffers and inverters added by timing repair, most of
+them for hold. In a layout of an earlier netlist of the same design, 11,733
+hold buffers were counted, 3,155 of them on paths from input ports, whose
+minimum delay of 40 ps is referred to the clock at the port while the flops
+see the clock 270 ps to 420 ps later. The causes on internal paths have not
+been analysed. The whole flow takes 4 to 6 minutes of wall time on 4 cores
+and at most 2.9 GB.
 
 Limits
 ======

@@ -702,9 +702,8 @@ The equivalence proof of the routed netlist stands in for its simulation.
 Netlist results
 ---------------
 
-``make pnr-signoff`` was run on the synthesized netlist of ``make synth`` and
-on the routed netlist that ``make pnr`` wrote from the same RTL. The outcome
-is listed below. The whole target took 959 s.
+``make pnr`` ran ``make pnr-signoff`` on the synthesized netlist and on the
+routed netlist of the released RTL. The outcome is listed below.
 
 .. list-table::
    :header-rows: 1
@@ -717,7 +716,7 @@ is listed below. The whole target took 959 s.
    * - Equivalence
      - synthesized
      - proved equal
-     - 45 s
+     - 47 s
    * - Equivalence
      - routed
      - proved equal
@@ -725,11 +724,11 @@ is listed below. The whole target took 959 s.
    * - ``gate_step``
      - synthesized
      - passed
-     - 855 s
+     - 727 s
    * - ``gate_reset_x``
      - synthesized
      - passed
-     - 21 s
+     - 13 s
 
 In ``gate_step`` the netlist ran ten steps in 19,879 cycles and sent 1,056
 spikes, all as the model predicted.
