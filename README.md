@@ -7,6 +7,10 @@ weighted charge, steps every neuron once per timestep on a barrier handshake,
 and sends the resulting spikes back to the mesh. The block is hand-written
 SystemVerilog for one 400 MHz clock on ASAP7 with its SRAM macros.
 
+This is release 1.0. The whole block is laid out at full size and meets
+timing at both corners, and its routed netlist is proved equal to the RTL
+(`make pnr`). The known issues hold no data corruption or hang.
+
 ```
  s_axis_evt --> pb_ingress --> pb_syn_fetch --> pb_bank_router --> pb_ring_bank x4 --> pb_neuron_lane x4 --> pb_spike_egress --> m_axis_spk
                 event queue,   16K x 96 rows,   4x4 crossbar,      16 slots x 512,     leak, integrate,     2,048-bit map,
