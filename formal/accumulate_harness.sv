@@ -337,11 +337,18 @@ module accumulate_harness
       end
     end
 
+    // Ring reads issue from the bank's own buffer, not at the port grant
+    logic              read_issue;
+    logic [ADDR_W-1:0] read_addr;
+
+    assign read_issue = g_bank[b].u_ring_bank.read_issue;
+    assign read_addr  = g_bank[b].u_ring_bank.read_addr;
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         for (int k = 0; k < STAGES; k++) op_valid_q[b][k] <= 1'b0;
       end else begin
-        op_valid_q[b][0] <= bank_router_pop[b] != '0 || ring_tport_gnt[b];
+        op_valid_q[b][0] <= bank_router_pop[b] != '0 || read_issue;
         for (int k = 1; k < STAGES; k++) op_valid_q[b][k] <= op_valid_q[b][k-1];
       end
     end
@@ -349,8 +356,8 @@ module accumulate_harness
     always_ff @(posedge clk) begin
       op_write_q[b][0] <= bank_router_pop[b] != '0;
       op_macro_q[b][0]  <= bank_router_pop[b] != '0 ? head_macro[b]
-                                                     : RING_MACRO_W'(ring_addr[ADDR_W-1:RING_WORD_W]);
-      op_word_q[b][0] <= bank_router_pop[b] != '0 ? head_word : ring_addr[RING_WORD_W-1:0];
+                                                     : RING_MACRO_W'(read_addr[ADDR_W-1:RING_WORD_W]);
+      op_word_q[b][0] <= bank_router_pop[b] != '0 ? head_word : read_addr[RING_WORD_W-1:0];
       op_lane_q[b][0] <= head.neuron[BANK_W+LANE_W-1:BANK_W];
       op_epoch_q[b][0] <= head.epoch;
       op_count_q[b][0] <= bank_router_pop[b];
