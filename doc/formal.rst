@@ -43,10 +43,10 @@ The three proofs are listed below.
        environment
      - k-induction, cover
      - unbounded, induction depth 3 and 4
-     - about 6.5 min
+     - about 10.5 min
 
 ``make formal`` runs every job, prints one line per proof and a closing
-count, and takes about 7 minutes on two cores. A proof passes only when
+count, and takes about 11 minutes on two cores. A proof passes only when
 every task of its job ends in PASS. A failed or undecided proof, an error and a
 time-out (900 s a job) all fail. The results are left in ``build/formal``.
 
@@ -150,6 +150,9 @@ synapse fetch and the table port can issue. Fetch groups carry any neuron,
 weight, delay and tag N or N-1, from which the harness forms the slot, epoch
 and ``delay16`` flag. The sequencer side keeps N and raises phase starts, step
 increments and sweeps, and ring reads are free requests under their contract.
+The port grant only takes a request into the bank's read buffer, so the
+harness records a ring read as issued when the bank issues it from that
+buffer, with the buffered address, and follows it from there to its data.
 Under ``PB_MACROS`` every macro is modelled by ``formal/fakeregfile_128x64.sv``,
 which keeps only the word of the ghost location below and returns a free
 value for every other read, and for a read of the word written in the same
@@ -259,13 +262,13 @@ shows that the proof's environment reaches the cases below.
      - Result
    * - control
      - k-induction with bitwuzla, depth 3
-     - PASS in about 385 s, unbounded
+     - PASS in about 620 s, unbounded
    * - values
      - k-induction with bitwuzla, depth 4
-     - PASS in about 185 s, unbounded
+     - PASS in about 260 s, unbounded
    * - cover
      - cover with yices, up to 30 cycles
-     - PASS in about 25 s
+     - PASS in about 30 s
 
 The cover statements and the cycle in which each was first reached are
 listed below.
@@ -299,7 +302,8 @@ pulses, that a Clear and an accumulate issued together use different macros,
 that every queue entry has the epoch the harness recorded and a tag of N or
 N-1 with ``delay16`` set exactly when its slot equals its tag, that no
 contribution of epoch (N-1) mod 2 is in flight during a phase, and where the
-tracked contribution is in each of its states. The router bookkeeping of the
+tracked contribution is in each of its states. The read buffer of each bank
+needs no invariant of its own. The router bookkeeping of the
 router proof is included. The values task uses the forwarding properties of
 the last row of the property table as its own invariants.
 
@@ -308,8 +312,9 @@ Limits
 
 The environment issues no STEP write, so N changes only by increment, and a
 ring read overtaken by a sweep is not compared. The table port's own request
-timing is outside the proof, which keeps ring reads as free requests. The
-proof runs at ``PB_SMALL`` with 4 ring words per bank.
+timing is outside the proof, which keeps ring reads as free requests, but
+the read buffer of each bank is inside it. The proof runs at ``PB_SMALL``
+with 4 ring words per bank, so every buffered address is in range.
 
 A STEP write while a delay-16 contribution of tag N is queued can move it to
 the wrong slot. The bank sends a delay-16 contribution to the stage when its
