@@ -48,7 +48,9 @@ The three proofs are listed below.
 ``make formal`` runs every job, prints one line per proof and a closing
 count, and takes about 11 minutes on two cores. A proof passes only when
 every task of its job ends in PASS. A failed or undecided proof, an error and a
-time-out (900 s a job) all fail. The results are left in ``build/formal``.
+time-out (1,800 s a job) all fail. The time-out is twice the longest job, so
+a loaded machine does not end a proof that would pass. The results are left
+in ``build/formal``.
 
 Bank router
 ===========

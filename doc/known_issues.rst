@@ -42,12 +42,14 @@ and a reason each. None of them is known to corrupt data or hang the block.
      - The Clear's slot read is not forwarded. It relies on the drain rule,
        which is asserted in the ring bank checker and proved for the
        sequencer, not handled in hardware.
-   * - Accumulation proof bounded
-     - The proof over the router and two ring banks is a bounded check of
-       13 cycles (``make formal``). It covers the first groups of each bank
-       but no Clear, phase, step increment or delay-16 wrap, and it does not
-       compare dispatched and retired sums. Those are checked in simulation
-       only.
+   * - Accumulation proof at reduced size
+     - The accumulation proof (``make formal``) is unbounded but runs at
+       ``PB_SMALL`` with 4 ring words per bank. Its environment issues no
+       STEP write, which the specification refuses while anything is in
+       flight, and it assumes the drain rule as nothing of the previous
+       epoch in flight, while simulation checks the sequencer's counter
+       form. Its control task takes about 620 s, so the whole target takes
+       about 11 minutes on two cores.
    * - Reduced-size build
      - The ``PB_SMALL`` build is linted and used by the formal proofs but is
        not simulated.

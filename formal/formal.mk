@@ -4,7 +4,7 @@
 
 FORMAL_JOBS    := router step accumulate
 FORMAL_DIR     := build/formal
-FORMAL_TIMEOUT ?= 900
+FORMAL_TIMEOUT ?= 1800
 
 TOOLS_NEEDED += sby yosys
 
