@@ -93,6 +93,7 @@ seed of each suite in the simulator of record.
 | Hot neuron during a phase, random delays | at least 1 per cycle | 1.064 | `make test SUITE=top_perf` |
 | Ring read, one beat, AR handshake to RVALID, under accumulation or in a phase | at most 17 cycles | 17 | `make test SUITE=top_step` |
 | Worst setup slack, 400 MHz, slow corner, before layout | 0 ps or more | +199 ps | `make synth` |
+| Worst setup path before layout | | synapse fetch list counter (`u_syn_fetch.u_req.list_remaining_s0`) to the table port's write response queue (`u_table_port.u_wr.u_b_fifo`), +199 ps | `make synth` |
 | Cells (of which registers), synthesis | | 92,761 (16,875) | `make synth` |
 | Macros (2 axon, 24 synapse, 68 ring, 4 neuron state) | 98 | 98 | `make synth` |
 | Line coverage of the RTL | at least 90 % | 99.8 % | `make coverage` |
