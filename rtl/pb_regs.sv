@@ -179,7 +179,6 @@ module pb_regs
   logic              step_wr_q;
   logic [STEP_W-1:0] step_wdata_q;
   logic              counter_clear;
-  logic              step_taken;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -202,10 +201,6 @@ module pb_regs
   end
 
   assign counter_clear       = apb_write && ctrl_write_q && s_apb_pwdata[2];
-
-  // The sequencer loads N one cycle after the pulse of a taken STEP write. A
-  // read set up in the pulse cycle returns the written value instead of the old N.
-  assign step_taken          = seq_regs_step_wr_taken;
 
   assign regs_seq_enable     = enable_q;
   assign regs_seq_ring_clear = ring_clear_q;
@@ -353,7 +348,9 @@ module pb_regs
           });
         end
         RegError:       setup_rdata = 32'(error_q);
-        RegStep:        setup_rdata = 32'(step_taken ? step_wdata_q : seq_regs_step);
+        // N is loaded one cycle after the pulse of a taken STEP write, so a
+        // read set up in the pulse cycle takes the written value
+        RegStep:        setup_rdata = 32'(seq_regs_step_wr_taken ? step_wdata_q : seq_regs_step);
         RegPhaseCycles: setup_rdata = 32'(phase_cycles_q);
         default: begin
           for (int c = 0; c < NumCounters; c++) begin
