@@ -80,9 +80,10 @@ one word in one cycle.
 Flow control
 ------------
 
-``s_axis_evt_tready`` is a flop that holds the inverse of the next value of
-the queue's full flag, computed from the same push and pop, so it is low only
-while the event queue is full, in reset and in the first cycle after reset.
+``s_axis_evt_tready`` is the AND of the inverted full flag of the event queue
+and a port-ready flop that reset clears and the first clock edge after reset
+sets. Both are flops, so the ready is low only while the event queue is full,
+in reset and in the first cycle after reset.
 Late and out-of-window events are taken from the port and counted but are
 not queued. While ``seq_ingress_dispatch_en`` is low, events are still accepted
 but the queue head is held.

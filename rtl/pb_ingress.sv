@@ -84,11 +84,10 @@ module pb_ingress
   evt_entry_t                         queue_head;
   logic                               queue_full;
   logic                               queue_empty;
-  logic           [  EVT_COUNT_W-1:0] queue_count;
-  logic                               queue_full_next;
-  logic                               evt_ready_q;
-  // Occupancy output that the dispatch does not need
+  logic                               port_ready_q;
+  // Occupancy outputs that the dispatch does not need
   /* verilator lint_off UNUSEDSIGNAL */
+  logic           [  EVT_COUNT_W-1:0] queue_count;
   logic                               desc_full;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -179,22 +178,15 @@ module pb_ingress
       .count    (queue_count)
   );
 
-  // tready is a registered copy of the inverted full flag, computed from the
-  // same push and pop as the queue's own. Reset clears it, so the port takes
-  // no beat in reset or in the first cycle after it.
-  always_comb begin
-    queue_full_next = queue_full;
-    if (port_accept && !dispatch_s0)
-      queue_full_next = queue_count == EVT_COUNT_W'(EVT_QUEUE_DEPTH - 1);
-    if (dispatch_s0 && !port_accept) queue_full_next = 1'b0;
-  end
-
+  // tready is an AND of two flops, the queue's full flag and a port-ready flop
+  // that reset clears, so the port takes no beat in reset or in the first
+  // cycle after it and rst_n is in no output cone.
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) evt_ready_q <= 1'b0;
-    else evt_ready_q <= !queue_full_next;
+    if (!rst_n) port_ready_q <= 1'b0;
+    else port_ready_q <= 1'b1;
   end
 
-  assign s_axis_evt_tready = evt_ready_q;
+  assign s_axis_evt_tready = port_ready_q && !queue_full;
 
   // ==========================================================================
   // Dispatch and table port arbitration (s0)
