@@ -118,25 +118,25 @@ unless every target is met.
      - Measured
    * - Worst setup slack, WC
      - 0 ps or more
-     - +384.6 ps
+     - +524.5 ps
    * - Worst setup slack, BC
      - 0 ps or more
-     - +1,137.7 ps
+     - +1,232.2 ps
    * - Worst hold slack, WC
      - 0 ps or more
-     - +56.1 ps
+     - +58.3 ps
    * - Worst hold slack, BC
      - 0 ps or more
-     - +16.6 ps
+     - +13.3 ps
    * - Total negative slack, setup and hold, both corners
      - 0 ps
      - 0 ps
    * - Reset recovery paths, WC and BC
      - 0 ps or more
-     - +449.5 ps, +1,137.7 ps
+     - +633.4 ps, +1,248.6 ps
    * - Reset removal paths, WC and BC
      - 0 ps or more
-     - +457.6 ps, +212.7 ps
+     - +509.9 ps, +244.1 ps
    * - Router DRC violations
      - 0
      - 0
@@ -145,7 +145,7 @@ unless every target is met.
      - 0
    * - Cells, without fill and tap cells (of which registers)
      -
-     - 118,798 (16,875)
+     - 121,306 (16,874)
    * - Macros
      - 98
      - 98
@@ -154,7 +154,7 @@ unless every target is met.
      - 229,850 um2
    * - Utilization, cells and macros over the core
      -
-     - 55.7 %
+     - 55.8 %
 
 Slack is taken from the flow's extracted parasitics after detailed routing.
 The cells include the buffers and inverters added by timing repair, most of

@@ -720,15 +720,15 @@ routed netlist of the released RTL. The outcome is listed below.
    * - Equivalence
      - routed
      - proved equal
-     - 48 s
+     - 45 s
    * - ``gate_step``
      - synthesized
      - passed
-     - 727 s
+     - 657 s
    * - ``gate_reset_x``
      - synthesized
      - passed
-     - 13 s
+     - 14 s
 
 In ``gate_step`` the netlist ran ten steps in 19,879 cycles and sent 1,056
 spikes, all as the model predicted.

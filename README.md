@@ -92,9 +92,9 @@ seed of each suite in the simulator of record.
 | Hot neuron during a phase, one slot | at least 1 per cycle | 3.442 | `make test SUITE=top_perf` |
 | Hot neuron during a phase, random delays | at least 1 per cycle | 1.064 | `make test SUITE=top_perf` |
 | Ring read, one beat, AR handshake to RVALID, under accumulation or in a phase | at most 17 cycles | 17 | `make test SUITE=top_step` |
-| Worst setup slack, 400 MHz, slow corner, before layout | 0 ps or more | +199 ps | `make synth` |
-| Worst setup path before layout | | synapse fetch list counter (`u_syn_fetch.u_req.list_remaining_s0`) to the table port's write response queue (`u_table_port.u_wr.u_b_fifo`), +199 ps | `make synth` |
-| Cells (of which registers), synthesis | | 92,761 (16,875) | `make synth` |
+| Worst setup slack, 400 MHz, slow corner, before layout | 0 ps or more | +230 ps | `make synth` |
+| Worst setup path before layout | | neuron lane threshold compare (`u_neuron_lane.threshold_s3` to `next_state_s4`), +230 ps | `make synth` |
+| Cells (of which registers), synthesis | | 92,588 (16,874) | `make synth` |
 | Macros (2 axon, 24 synapse, 68 ring, 4 neuron state) | 98 | 98 | `make synth` |
 | Line coverage of the RTL | at least 90 % | 99.8 % | `make coverage` |
 | Branch coverage of the RTL | at least 90 % | 99.2 % | `make coverage` |
@@ -106,16 +106,16 @@ The routed figures are listed below.
 
 | Figure | Target | Measured | Target measured by |
 |---|---|---|---|
-| Worst setup slack, slow corner (WC) | 0 ps or more | +385 ps | `make pnr` |
-| Worst setup slack, fast corner (BC) | 0 ps or more | +1,138 ps | `make pnr` |
-| Worst hold slack, slow corner (WC) | 0 ps or more | +56 ps | `make pnr` |
-| Worst hold slack, fast corner (BC) | 0 ps or more | +17 ps | `make pnr` |
-| Reset recovery slack, WC and BC | 0 ps or more | +450 ps, +1,138 ps | `make pnr` |
-| Reset removal slack, WC and BC | 0 ps or more | +458 ps, +213 ps | `make pnr` |
+| Worst setup slack, slow corner (WC) | 0 ps or more | +525 ps | `make pnr` |
+| Worst setup slack, fast corner (BC) | 0 ps or more | +1,232 ps | `make pnr` |
+| Worst hold slack, slow corner (WC) | 0 ps or more | +58 ps | `make pnr` |
+| Worst hold slack, fast corner (BC) | 0 ps or more | +13 ps | `make pnr` |
+| Reset recovery slack, WC and BC | 0 ps or more | +633 ps, +1,249 ps | `make pnr` |
+| Reset removal slack, WC and BC | 0 ps or more | +510 ps, +244 ps | `make pnr` |
 | Router DRC violations, unrouted nets | 0, 0 | 0, 0 | `make pnr` |
-| Cells (of which registers), after layout | | 118,798 (16,875) | `make pnr` |
+| Cells (of which registers), after layout | | 121,306 (16,874) | `make pnr` |
 | Macros | 98 | 98 | `make pnr` |
-| Core area, utilization with macros | | 229,850 um2, 55.7 % | `make pnr` |
+| Core area, utilization with macros | | 229,850 um2, 55.8 % | `make pnr` |
 | Synthesized and routed netlists equal to the RTL | proved | proved | `make pnr-signoff` |
 | Synthesized netlist, random step run and reset from unknown values | pass | pass | `make pnr-signoff` |
 
