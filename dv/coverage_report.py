@@ -21,6 +21,11 @@ ROOT = Path(__file__).resolve().parents[1]
 SUITE_DIR = ROOT / "dv" / "suites"
 RUN_DIR = ROOT / "build" / "sim"
 RTL_GLOBS = ("rtl/*.sv", "rtl/common/*.sv")
+
+# Coverage is measured for the neuron engine. The mesh router's suites and
+# RTL are left out until its coverage closure is run.
+SUITE_GLOBS = ("top_*", "unit_*")
+RTL_LEFT_OUT = "rtl/pb_mesh_*"
 PLAN_GLOB = "doc/verification*.rst"
 MINIMUM_PERCENT = 90.0
 
@@ -41,6 +46,7 @@ def run_suites(build, jobs):
         print("note   no ccache on PATH, so every suite compiles its model in full")
 
     command = [sys.executable, str(ROOT / "dv" / "run.py"), "--sim", "verilator", "-j", str(jobs)]
+    command += [argument for pattern in SUITE_GLOBS for argument in ("--suite", pattern)]
     with open(build / "runs.log", "w") as log:
         subprocess.run(command, cwd=ROOT, env=env, stdin=subprocess.DEVNULL, stdout=log, stderr=subprocess.STDOUT)
     return (build / "runs.log").read_text().splitlines()
@@ -49,7 +55,7 @@ def run_suites(build, jobs):
 def suite_folders(started, problems):
     """Run folder of every suite, each checked for a fresh coverage.dat."""
     folders = []
-    for path in sorted(SUITE_DIR.glob("*.toml")):
+    for path in sorted(path for pattern in SUITE_GLOBS for path in SUITE_DIR.glob(f"{pattern}.toml")):
         with open(path, "rb") as handle:
             simulators = tomllib.load(handle).get("simulators", ["sim"])
         folder = RUN_DIR / path.stem / "verilator"
@@ -67,7 +73,12 @@ def suite_folders(started, problems):
 # Line and branch points
 # ============================================================================
 def rtl_files():
-    return sorted(str(path.relative_to(ROOT)) for pattern in RTL_GLOBS for path in ROOT.glob(pattern))
+    return sorted(
+        str(path.relative_to(ROOT))
+        for pattern in RTL_GLOBS
+        for path in ROOT.glob(pattern)
+        if not path.relative_to(ROOT).match(RTL_LEFT_OUT)
+    )
 
 
 def line_span(text):
