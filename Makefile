@@ -32,12 +32,13 @@ TALLY = echo "$@: $$passed passed, $$failed failed"; test $$failed -eq 0
 # ============================================================================
 # Lint
 # ============================================================================
-LINT_TOP  := pb_core
-LINT_CORE := -f rtl/pb_core.f
-LINT_CHK  := -f rtl/pb_core.f -f rtl/chk/pb_chk.f
+LINT_CORE := --top pb_core -f rtl/pb_core.f
+LINT_MESH := --top pb_mesh_router -f rtl/pb_mesh_router.f
+CHK_CORE  := -f rtl/chk/pb_chk.f
+CHK_MESH  := -f rtl/chk/pb_mesh_chk.f
 
-VERILATOR_LINT := verilator --lint-only -Wall --assert --top-module $(LINT_TOP) lint/verilator.vlt
-SLANG_LINT     := slang -Werror --top $(LINT_TOP)
+VERILATOR_LINT := verilator --lint-only -Wall --assert lint/verilator.vlt
+SLANG_LINT     := slang -Werror
 
 # every SystemVerilog file of the design, testbench and proofs, in Verible's format
 FORMAT_FILES  = $(sort $(shell find rtl dv formal -name '*.sv' -o -name '*.svh'))
@@ -48,8 +49,12 @@ lint:
 	@$(RUN_CHECK); \
 	run_check lint-verilator-core $(VERILATOR_LINT) $(LINT_CORE); \
 	run_check lint-slang-core $(SLANG_LINT) $(LINT_CORE); \
-	run_check lint-verilator-chk $(VERILATOR_LINT) $(LINT_CHK); \
-	run_check lint-slang-chk $(SLANG_LINT) $(LINT_CHK); \
+	run_check lint-verilator-chk $(VERILATOR_LINT) $(LINT_CORE) $(CHK_CORE); \
+	run_check lint-slang-chk $(SLANG_LINT) $(LINT_CORE) $(CHK_CORE); \
+	run_check lint-verilator-mesh $(VERILATOR_LINT) $(LINT_MESH); \
+	run_check lint-slang-mesh $(SLANG_LINT) $(LINT_MESH); \
+	run_check lint-verilator-mesh-chk $(VERILATOR_LINT) $(LINT_MESH) $(CHK_MESH); \
+	run_check lint-slang-mesh-chk $(SLANG_LINT) $(LINT_MESH) $(CHK_MESH); \
 	run_check lint-format $(FORMAT_VERIFY) $(FORMAT_FILES); \
 	$(TALLY)
 
@@ -63,7 +68,12 @@ test:
 elab:
 	@$(RUN_CHECK); \
 	run_check elab $(MAKE) --no-print-directory synth-read; \
+	run_check elab-mesh $(MAKE) --no-print-directory synth-read $(ELAB_MESH); \
 	$(TALLY)
+
+# synthesis read of the mesh router
+ELAB_MESH = ELAB_DIR=build/elab-mesh ELAB_TOP=pb_mesh_router \
+            ELAB_FILELISTS=rtl/pb_mesh_router.f ELAB_MACROS=fakeram7_2048x39
 
 # ============================================================================
 # Synthesis
