@@ -1,0 +1,181 @@
+// ============================================================================
+// pb_mesh_eject.sv : ejection queue and event port
+// ============================================================================
+
+module pb_mesh_eject
+  import pb_mesh_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Switch
+    input  logic          switch_eject_valid,
+    // The local copy of a flit needs no mask
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  pb_mesh_flit_t switch_eject_flit,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic          eject_switch_ready,
+
+    // Event port
+    output logic                m_axis_evt_tvalid,
+    input  logic                m_axis_evt_tready,
+    output logic [STREAM_W-1:0] m_axis_evt_tdata,
+
+    // Control and status
+    input  logic regs_ctrl_tile_en,
+    input  logic regs_ctrl_flush,
+    output logic eject_barrier_marker,
+    output logic eject_regs_event,
+    output logic eject_regs_sink,
+    output logic eject_idle
+);
+
+  localparam int unsigned PtrW = $clog2(EJECT_DEPTH);
+  localparam int unsigned CountW = $clog2(EJECT_DEPTH + 1);
+
+  typedef struct packed {
+    pb_mesh_kind_e     kind;
+    logic [STEP_W-1:0] step;
+    logic [AXON_W-1:0] axon;
+  } eject_entry_t;
+
+  // ==========================================================================
+  // Declarations
+  // ==========================================================================
+  eject_entry_t              switch_entry;
+  eject_entry_t              queue_head;
+  logic                      queue_push;
+  logic                      queue_pop;
+  logic                      queue_empty;
+  eject_entry_t              queue_mem_q      [EJECT_DEPTH];
+  logic         [  PtrW-1:0] write_ptr_q;
+  logic         [  PtrW-1:0] read_ptr_q;
+  logic         [CountW-1:0] queue_count_q;
+  logic         [CountW-1:0] queue_count_next;
+  logic                      ready_q;
+
+  logic                      head_valid;
+  eject_entry_t              head_entry;
+  logic                      head_bypass;
+  logic                      head_take;
+  logic                      head_is_event;
+
+  logic                      port_valid_q;
+  logic         [STEP_W-1:0] port_step_q;
+  logic         [AXON_W-1:0] port_axon_q;
+  logic                      port_fire;
+  logic                      port_free;
+  logic                      port_load;
+  logic                      port_withdraw;
+
+  // ==========================================================================
+  // Head selection
+  // ==========================================================================
+  // An empty queue hands the incoming flit straight to the head, so an event
+  // reaches tvalid in the cycle after the switch grants it.
+  assign switch_entry = '{
+          kind: switch_eject_flit.kind,
+          step: switch_eject_flit.step,
+          axon: switch_eject_flit.axon
+      };
+
+  assign head_bypass = queue_empty && switch_eject_valid;
+  assign head_valid = !queue_empty || switch_eject_valid;
+  assign head_entry = queue_empty ? switch_entry : queue_head;
+  assign head_is_event = head_entry.kind == FLIT_EVENT;
+
+  // Everything ahead of the head has left once the port register is empty or
+  // handing its beat over. The head then loads the register, is sunk or, as a
+  // marker, is consumed.
+  assign port_fire = port_valid_q && m_axis_evt_tready;
+  assign port_free = !port_valid_q || m_axis_evt_tready;
+  assign head_take = head_valid && port_free && !regs_ctrl_flush;
+  assign port_load = head_take && head_is_event && regs_ctrl_tile_en;
+
+  // ==========================================================================
+  // Queue
+  // ==========================================================================
+  // FLUSH clears the queue at once, drops every incoming flit and holds the
+  // switch off
+  assign queue_push = switch_eject_valid && !regs_ctrl_flush && !(head_bypass && head_take);
+  assign queue_pop = !queue_empty && head_take;
+
+  always_ff @(posedge clk) begin
+    if (queue_push) queue_mem_q[write_ptr_q] <= switch_entry;
+  end
+
+  assign queue_head  = queue_mem_q[read_ptr_q];
+  assign queue_empty = queue_count_q == '0;
+
+  always_comb begin
+    queue_count_next = queue_count_q;
+    if (queue_push && !queue_pop) queue_count_next = queue_count_q + CountW'(1);
+    if (queue_pop && !queue_push) queue_count_next = queue_count_q - CountW'(1);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_ptr_q   <= '0;
+      read_ptr_q    <= '0;
+      queue_count_q <= '0;
+      ready_q       <= 1'b0;
+    end else if (regs_ctrl_flush) begin
+      write_ptr_q   <= '0;
+      read_ptr_q    <= '0;
+      queue_count_q <= '0;
+      ready_q       <= 1'b0;
+    end else begin
+      if (queue_push) write_ptr_q <= write_ptr_q + PtrW'(1);
+      if (queue_pop) read_ptr_q <= read_ptr_q + PtrW'(1);
+      if (queue_push != queue_pop) queue_count_q <= queue_count_next;
+      ready_q <= queue_count_next != CountW'(EJECT_DEPTH);
+    end
+  end
+
+  assign eject_switch_ready = ready_q;
+
+  // ==========================================================================
+  // Event port register
+  // ==========================================================================
+  // Clearing TILE_EN withdraws a beat still waiting for tready and counts it
+  // as sunk. Otherwise a tile that stopped taking events would block every
+  // marker behind it and hang the barrier of the whole mesh.
+  assign port_withdraw = port_valid_q && !m_axis_evt_tready && !regs_ctrl_tile_en
+                      && !regs_ctrl_flush;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_valid_q <= 1'b0;
+    end else if (regs_ctrl_flush || port_withdraw) begin
+      port_valid_q <= 1'b0;
+    end else if (port_free) begin
+      port_valid_q <= port_load;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_step_q <= '0;
+      port_axon_q <= '0;
+    end else if (port_load) begin
+      port_step_q <= head_entry.step;
+      port_axon_q <= head_entry.axon;
+    end
+  end
+
+  assign m_axis_evt_tvalid = port_valid_q;
+  assign m_axis_evt_tdata = pb_mesh_evt_beat_t'{
+          tag: port_step_q,
+          reserved: '0,
+          axon: port_axon_q
+      };
+
+  // ==========================================================================
+  // Status
+  // ==========================================================================
+  assign eject_barrier_marker = head_take && !head_is_event;
+  assign eject_regs_event = port_fire;
+  assign eject_regs_sink = (head_take && head_is_event && !regs_ctrl_tile_en) || port_withdraw;
+  assign eject_idle = queue_empty && !port_valid_q;
+
+endmodule
