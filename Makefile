@@ -102,7 +102,7 @@ include murphi/model.mk
 # ============================================================================
 # Model self-tests
 # ============================================================================
-SELFTESTS := dv/model dv/unit/ring_bank/test_bank_model.py
+SELFTESTS := dv/model dv/model/test_pb_mesh_model.py dv/unit/ring_bank/test_bank_model.py
 
 .PHONY: selftest
 selftest:
