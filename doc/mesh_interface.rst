@@ -319,10 +319,10 @@ The loop takes six cycles and the buffer holds eight entries, so a link can
 carry a flit in every cycle. The hop latency at zero load is 3 cycles, from a
 grant at one router to the grant of the same flit at the next. Each
 ``link_rx_credit`` pulse frees exactly one entry, and a router returns at most
-one credit per cycle on a port. A credit that would raise a counter above 8 is
-ignored. A testbench that stands in for a neighbour must send only against
-credit and may return credits with any delay of at least one cycle after the
-flit.
+one credit per cycle on a port. A testbench that stands in for a neighbour
+must send only against credit, must never return more credits than it has
+received flits, and may return each credit with any delay of at least one
+cycle after its flit.
 
 Live levels
 -----------
@@ -448,8 +448,8 @@ is checked against the barrier (section 7.2). It is taken for injection only
 if its step equals S and the handshake of the step is open, that is
 ``step_req`` is high and ``step_done`` has not yet been seen high. Otherwise
 it is dropped, ERROR.SPIKE_STEP is set and CNT_ERR_SPIKE_STEP increments.
-While CTRL.FLUSH is set, accepted beats are dropped without a check and without
-an error.
+While CTRL.FLUSH is set, beats are still accepted and checked, and every
+beat is dropped.
 
 Record walk
 -----------
@@ -511,9 +511,13 @@ than as sampled at the start of the step.
        accepted. The local output then counts as having sent the marker.
      - Consumed in the same way, one per cycle.
 
-A beat that is on the event port when TILE_EN is cleared, or when CTRL.FLUSH
-is set, stays offered until it is accepted, because a stream master may not
-withdraw a beat. The sink and the flush apply to the entries behind it.
+A beat that is still waiting for ``m_axis_evt_tready`` when TILE_EN is
+cleared is withdrawn and counted in CNT_EVENTS_SUNK, and one that is waiting
+when CTRL.FLUSH is set is withdrawn without being counted. A tile that no
+longer takes events would otherwise hold back every marker behind the beat
+and stop the barrier of the whole mesh. Because a withdrawn beat breaks the
+AXI4-Stream rules, software clears TILE_EN and sets FLUSH only while the tile
+is not taking part, or is in reset.
 
 Barrier
 =======
@@ -602,8 +606,8 @@ sent flag when ejection consumes it (section 6). Edge outputs count as sent.
 The barrier completes in the cycle in which all five sent flags are set. S
 then increments, ARMED is set, and the seen and sent flags clear, which ends
 the hold of every input. CNT_BARRIERS increments, and CNT_BARRIER_CYCLES takes
-the number of cycles from the marker request to the completion, both
-included. If CTRL.RUN is still set, step S + 1 can start in the next cycle.
+the number of cycles from the marker request to the completion, that is the
+completion cycle minus the request cycle. If CTRL.RUN is still set, step S + 1 can start in the next cycle.
 
 Barrier contract
 ----------------
@@ -859,8 +863,9 @@ STATUS
 
 STATUS is read only. The port bits of SEEN and SENT are in the order north,
 east, south, west, local, and those of LIVE in the order north, east, south,
-west. SEEN and SENT read one for an edge port, as the barrier counts them, so
-the reset value also has those bits set.
+west. SEEN holds the seen flags of the inputs, so an edge input reads zero.
+SENT reads the sent flags as the barrier counts them, so an edge output
+reads one from the second cycle after reset.
 
 .. list-table::
    :header-rows: 1
@@ -900,8 +905,8 @@ the reset value also has those bits set.
      - The router holds no flit (section 7.5)
    * - [11:7]
      - SEEN
-     - edges
-     - Per input, marker(S) seen
+     - 0
+     - Per input, marker(S) seen and held
    * - [16:12]
      - SENT
      - edges

@@ -105,7 +105,7 @@
 #define PB_MESH_STOP_ENABLE_SHIFT       31
 #define PB_MESH_STOP_ENABLE_MASK        0x80000000u
 
-/* STATUS, reset value 0x41 with the SEEN and SENT bits of edge ports set */
+/* STATUS, reset value 0x41, and SENT reads one for an edge output */
 #define PB_MESH_STATUS_ARMED_SHIFT          0
 #define PB_MESH_STATUS_ARMED_MASK           0x00000001u
 #define PB_MESH_STATUS_STEP_REQ_SHIFT       1
