@@ -338,12 +338,14 @@ class RouterModel:
     # ------------------------------------------------------------------------
     # Spike port
     # ------------------------------------------------------------------------
-    def spike(self, neuron, step, open_window=True):
+    def spike(self, neuron, step, open_window=True, flush=False):
         """One accepted spike beat. Returns the flits it injects, in order.
 
         open_window is whether the step's tile handshake was open when the
-        beat was taken."""
+        beat was taken, and flush whether CTRL.FLUSH was set."""
         self.count("CNT_SPIKES")
+        if flush:
+            return []
         if not open_window or step & STEP_MASK != self.step:
             self.error("SPIKE_STEP")
             return []

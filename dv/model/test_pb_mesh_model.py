@@ -3,7 +3,9 @@
 # ============================================================================
 
 import random
+import sys
 from collections import Counter
+from pathlib import Path
 
 import pytest
 
@@ -190,8 +192,9 @@ def test_router_spike_errors():
     assert router.spike(2, 7) == []
     assert router.spike(1, 8) == []
     assert router.spike(1, 7, open_window=False) == []
+    assert router.spike(1, 3, flush=True) == []
 
-    assert router.counters["CNT_SPIKES"] == 4
+    assert router.counters["CNT_SPIKES"] == 5
     assert router.counters["CNT_FLITS_INJECTED"] == 1
     assert router.counters["CNT_ERR_MASK_RANGE"] == 2
     assert router.counters["CNT_ERR_EMPTY_MASK"] == 1
@@ -304,3 +307,37 @@ def test_random_mesh_never_routes_outside_a_subtree():
         assert delivered == expected
         ejected = sum(router.counters["CNT_EVENTS_EJECTED"] for router in mesh.routers)
         assert ejected == delivered
+
+
+# ============================================================================
+# Register map of the testbench against the C header
+# ============================================================================
+def test_register_map_matches_the_header():
+    root = Path(__file__).resolve().parents[2]
+    sys.path.insert(0, str(root))
+    try:
+        from dv.tb import mesh_regs
+        from dv.tb.regs import RegisterHeader
+    finally:
+        sys.path.remove(str(root))
+    header = RegisterHeader(root / "include" / "pb_mesh_regs.h").values
+
+    for name, offset in mesh_regs.REGISTERS.items():
+        assert header[f"PB_MESH_REG_{name}"] == offset, name
+    for name, bit in mesh_regs.ERROR_BITS.items():
+        assert header[f"PB_MESH_ERROR_{name}_MASK"] == bit, name
+    for name in ("RUN", "TILE_EN", "FLUSH"):
+        assert header[f"PB_MESH_CTRL_{name}_MASK"] == getattr(mesh_regs, f"CTRL_{name}")
+    for name in ("ARMED", "STEP_REQ", "STEP_DONE", "BUSY", "STEP_TILE_EN", "MARKER_PENDING", "EMPTY"):
+        assert header[f"PB_MESH_STATUS_{name}_MASK"] == getattr(mesh_regs, f"STATUS_{name}")
+    for name in ("SEEN", "SENT", "LIVE"):
+        assert header[f"PB_MESH_STATUS_{name}_SHIFT"] == getattr(mesh_regs, f"STATUS_{name}_SHIFT")
+    assert header["PB_MESH_STATUS_RESET"] == mesh_regs.RESET_VALUES["STATUS"]
+    assert header["PB_MESH_STOP_ENABLE_MASK"] == mesh_regs.STOP_ENABLE
+    assert header["PB_MESH_WIN_NEURON_BASE"] == mesh_regs.NEURON_BASE
+    assert header["PB_MESH_WIN_RECORD_BASE"] == mesh_regs.RECORD_BASE
+    assert header["PB_MESH_WIN_RECORD_STRIDE"] == mesh_regs.RECORD_STRIDE
+    assert header["PB_MESH_WIN_RECORD_AXON_OFFSET"] == mesh_regs.RECORD_AXON
+    assert header["PB_MESH_CONFIG_TILE_Y_SHIFT"] == mesh_regs.CONFIG_TILE_Y_SHIFT
+    assert header["PB_MESH_CONFIG_MESH_X_SHIFT"] == mesh_regs.CONFIG_MESH_X_SHIFT
+    assert header["PB_MESH_CONFIG_MESH_Y_SHIFT"] == mesh_regs.CONFIG_MESH_Y_SHIFT
