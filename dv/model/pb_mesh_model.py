@@ -344,10 +344,10 @@ class RouterModel:
         open_window is whether the step's tile handshake was open when the
         beat was taken, and flush whether CTRL.FLUSH was set."""
         self.count("CNT_SPIKES")
-        if flush:
-            return []
         if not open_window or step & STEP_MASK != self.step:
             self.error("SPIKE_STEP")
+            return []
+        if flush:
             return []
         result = expand_spike(self.neurons, self.records, neuron & (NUM_NEURONS - 1), self.step, self.mesh_x,
                               self.mesh_y)

@@ -192,14 +192,15 @@ def test_router_spike_errors():
     assert router.spike(2, 7) == []
     assert router.spike(1, 8) == []
     assert router.spike(1, 7, open_window=False) == []
+    assert router.spike(1, 7, flush=True) == []
     assert router.spike(1, 3, flush=True) == []
 
-    assert router.counters["CNT_SPIKES"] == 5
+    assert router.counters["CNT_SPIKES"] == 6
     assert router.counters["CNT_FLITS_INJECTED"] == 1
     assert router.counters["CNT_ERR_MASK_RANGE"] == 2
     assert router.counters["CNT_ERR_EMPTY_MASK"] == 1
     assert router.counters["CNT_ERR_ZERO_COUNT"] == 1
-    assert router.counters["CNT_ERR_SPIKE_STEP"] == 2
+    assert router.counters["CNT_ERR_SPIKE_STEP"] == 3
     names = ("MASK_RANGE", "EMPTY_MASK", "ZERO_COUNT", "SPIKE_STEP")
     assert router.error_flags == sum(mm.ERROR_BIT[name] for name in names)
 

@@ -121,9 +121,8 @@ def port_bits(ports):
 
 
 def status_reset(edges):
-    """STATUS after reset at a router whose edge ports are edges."""
-    bits = port_bits(edges)
-    return RESET_VALUES["STATUS"] | bits << STATUS_SEEN_SHIFT | bits << STATUS_SENT_SHIFT
+    """STATUS from the second cycle after reset, edge outputs counting as sent."""
+    return RESET_VALUES["STATUS"] | port_bits(edges) << STATUS_SENT_SHIFT
 
 
 def status_field(value, shift, width=5):
