@@ -165,8 +165,8 @@ the local port, which is the tile.
 
 The spike port connects to the tile's ``m_axis_spk`` and the event port to its
 ``s_axis_evt``. The AXI4-Stream ports carry no ``tlast``, ``tkeep`` or
-``tuser``. Every valid, ready, credit and live output and ``step_req`` leave
-a flop.
+``tuser``. Every valid, ready, credit and live output and ``step_req`` are
+driven from flops.
 
 Neighbouring routers are wired port to port. The east port of router
 ``(x, y)`` connects to the west port of router ``(x+1, y)``: its
