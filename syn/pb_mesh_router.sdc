@@ -1,0 +1,54 @@
+# ============================================================================
+# pb_mesh_router.sdc : mesh router timing constraints, 400 MHz
+# ============================================================================
+
+# ASAP7 Liberty times are in picoseconds and loads in femtofarads.
+
+# ============================================================================
+# Clock
+# ============================================================================
+set clock_period 2500
+
+create_clock -name clk -period $clock_period [get_ports clk]
+
+# ============================================================================
+# Port budget
+# ============================================================================
+# The neighbours (next routers, the tile's pb_core and the APB fabric)
+# are assumed to use 70 % of the cycle on their side of every port, so each
+# port keeps 30 % of the period for the wire and the logic outside the router.
+# The minimum delays stand for the shortest wire and clock-to-output of a
+# neighbouring flop at an input, and the shortest wire less the hold time of
+# a neighbouring flop at an output. Both are small and positive, so hold at
+# the ports is checked without taking the outside as free of delay.
+set port_max_delay [expr {0.30 * $clock_period}]
+set port_min_delay 40
+
+set data_inputs  [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+set data_outputs [all_outputs]
+
+set_input_delay  -clock clk -max $port_max_delay $data_inputs
+set_input_delay  -clock clk -min $port_min_delay $data_inputs
+set_output_delay -clock clk -max $port_max_delay $data_outputs
+set_output_delay -clock clk -min $port_min_delay $data_outputs
+
+# ============================================================================
+# Reset
+# ============================================================================
+set_input_delay -clock clk -max $port_max_delay [get_ports rst_n]
+set_input_delay -clock clk -min $port_min_delay [get_ports rst_n]
+
+# The reset net reaches every control flop with no buffer tree until
+# placement, so its recovery and removal times mean nothing before then, and
+# its paths are cut. The layout takes the cut back at the clock tree step,
+# after the tree of the reset is built, and PB_TIME_RESET=1 leaves it out for
+# a timing run on a placed or routed netlist.
+if {![info exists ::env(PB_TIME_RESET)] || $::env(PB_TIME_RESET) != 1} {
+  set_false_path -from [get_ports rst_n]
+}
+
+# ============================================================================
+# Port drive and load
+# ============================================================================
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 2.0 $data_outputs
