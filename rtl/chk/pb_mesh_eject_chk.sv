@@ -1,0 +1,200 @@
+// ============================================================================
+// pb_mesh_eject_chk.sv : assertions for the ejection queue
+// ============================================================================
+
+// disable iff reads rst_n on the clock, which Verilator takes for a
+// synchronous use of an asynchronous reset
+// verilator lint_off SYNCASYNCNET
+module pb_mesh_eject_chk
+  import pb_mesh_pkg::*;
+#(
+    localparam int unsigned CountW = $clog2(EJECT_DEPTH + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic          switch_eject_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input pb_mesh_flit_t switch_eject_flit,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic          eject_switch_ready,
+
+    input logic                m_axis_evt_tvalid,
+    input logic                m_axis_evt_tready,
+    input logic [STREAM_W-1:0] m_axis_evt_tdata,
+
+    input logic regs_ctrl_tile_en,
+    input logic regs_ctrl_flush,
+    input logic eject_barrier_marker,
+    input logic eject_regs_event,
+    input logic eject_regs_sink,
+    input logic eject_idle,
+
+    input logic [CountW-1:0] queue_count_q
+);
+
+  // The port register holds one entry beyond the queue
+  localparam int unsigned HeldDepth = EJECT_DEPTH + 1;
+  localparam int unsigned HeldW = $clog2(HeldDepth + 1);
+
+  typedef struct packed {
+    pb_mesh_kind_e     kind;
+    logic [STEP_W-1:0] step;
+    logic [AXON_W-1:0] axon;
+  } held_entry_t;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ==========================================================================
+  // Reset
+  // ==========================================================================
+  logic after_reset_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) after_reset_q <= 1'b1;
+    else after_reset_q <= 1'b0;
+  end
+
+  a_quiet_after_reset :
+  assert property (after_reset_q |-> !m_axis_evt_tvalid && !eject_switch_ready);
+
+  // ==========================================================================
+  // Switch side
+  // ==========================================================================
+  a_push_when_ready :
+  assert property (switch_eject_valid |-> eject_switch_ready);
+
+  a_count_range :
+  assert property (queue_count_q <= CountW'(EJECT_DEPTH));
+
+  a_ready_not_full :
+  assert property (eject_switch_ready |-> queue_count_q != CountW'(EJECT_DEPTH));
+
+  // Ready returns with the first free entry
+  a_ready_follows_count :
+  assert property (rst_n && !after_reset_q && !$past(
+      regs_ctrl_flush
+  ) |-> eject_switch_ready == (queue_count_q != CountW'(EJECT_DEPTH)));
+
+  a_flush_holds_switch_off :
+  assert property (regs_ctrl_flush |=> !eject_switch_ready && queue_count_q == '0);
+
+  // ==========================================================================
+  // Order of what leaves
+  // ==========================================================================
+  // Shadow of the queue and the port register. An event beat, a marker and a
+  // sunk event leave from the front, the beat first when two leave together.
+  // A flit can leave in the cycle it arrives, so the incoming flit is placed
+  // behind the held ones before the front is read.
+  held_entry_t                   held_q           [  HeldDepth];
+  held_entry_t                   held_view        [HeldDepth+1];
+  logic              [HeldW-1:0] held_count_q;
+  pb_mesh_kind_e                 held_second_kind;
+  held_entry_t                   incoming;
+  logic              [HeldW-1:0] held_leave;
+  logic                          held_push;
+  logic              [HeldW-1:0] held_count_next;
+  pb_mesh_evt_beat_t             port_beat;
+
+  assign incoming = '{
+          kind: switch_eject_flit.kind,
+          step: switch_eject_flit.step,
+          axon: switch_eject_flit.axon
+      };
+  assign held_leave = HeldW'(eject_regs_event) + HeldW'(eject_barrier_marker || eject_regs_sink);
+  assign held_push = switch_eject_valid && !regs_ctrl_flush;
+  assign held_count_next = held_count_q + HeldW'(held_push) - held_leave;
+  assign port_beat = m_axis_evt_tdata;
+
+  always_comb begin
+    for (int unsigned i = 0; i <= HeldDepth; i++) begin
+      held_view[i] = (i < HeldDepth) ? held_q[i] : incoming;
+      if (HeldW'(i) == held_count_q) held_view[i] = incoming;
+    end
+  end
+
+  assign held_second_kind = eject_regs_event ? held_view[1].kind : held_view[0].kind;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_count_q <= '0;
+    end else if (regs_ctrl_flush) begin
+      held_count_q <= '0;
+    end else begin
+      held_count_q <= held_count_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned i = 0; i < HeldDepth; i++) begin
+      if (i + 32'(held_leave) <= HeldDepth) held_q[i] <= held_view[i+32'(held_leave)];
+    end
+  end
+
+  a_leave_within_held :
+  assert property (held_leave <= held_count_q + HeldW'(held_push));
+
+  a_event_from_port :
+  assert property (eject_regs_event |-> held_count_q != '0);
+
+  a_held_within_depth :
+  assert property (held_count_q <= HeldW'(HeldDepth));
+
+  a_event_in_order :
+  assert property (eject_regs_event |-> held_q[0].kind == FLIT_EVENT
+      && port_beat.tag == held_q[0].step && port_beat.axon == held_q[0].axon);
+
+  a_marker_in_order :
+  assert property (eject_barrier_marker |-> held_second_kind == FLIT_MARKER);
+
+  a_sink_in_order :
+  assert property (eject_regs_sink |-> held_second_kind == FLIT_EVENT);
+
+  a_marker_or_sink :
+  assert property (!(eject_barrier_marker && eject_regs_sink));
+
+  a_idle_when_empty :
+  assert property (eject_idle == (held_count_q == '0));
+
+  // ==========================================================================
+  // Rate and latency
+  // ==========================================================================
+  // An event behind a taken beat follows in the next cycle, and an event
+  // into an empty queue reaches tvalid in the next cycle
+  a_no_bubble :
+  assert property (eject_regs_event && held_count_q > HeldW'(1) && held_q[1].kind == FLIT_EVENT
+      && regs_ctrl_tile_en && !regs_ctrl_flush |=> m_axis_evt_tvalid);
+
+  a_bypass :
+  assert property (switch_eject_valid && held_count_q == '0 && incoming.kind == FLIT_EVENT
+      && regs_ctrl_tile_en && !regs_ctrl_flush |=> m_axis_evt_tvalid);
+
+  // ==========================================================================
+  // Event port
+  // ==========================================================================
+  a_beat_stable :
+  assert property (m_axis_evt_tvalid && !m_axis_evt_tready && regs_ctrl_tile_en && !regs_ctrl_flush
+      |=> m_axis_evt_tvalid && $stable(
+      m_axis_evt_tdata
+  ));
+
+  a_reserved_zero :
+  assert property (m_axis_evt_tvalid |-> port_beat.reserved == '0);
+
+  a_low_without_tile :
+  assert property (!regs_ctrl_tile_en || regs_ctrl_flush |=> !m_axis_evt_tvalid);
+
+  a_event_is_handshake :
+  assert property (eject_regs_event == (m_axis_evt_tvalid && m_axis_evt_tready));
+
+  a_no_pulse_in_flush :
+  assert property (regs_ctrl_flush |-> !eject_barrier_marker && !eject_regs_sink);
+
+  a_flush_empties :
+  assert property (regs_ctrl_flush |=> eject_idle);
+
+endmodule
+// verilator lint_on SYNCASYNCNET
