@@ -1,0 +1,4 @@
+rtl/chk/pb_mesh_eject_chk.sv
+rtl/chk/pb_mesh_barrier_chk.sv
+rtl/chk/pb_mesh_router_chk.sv
+rtl/chk/pb_mesh_binds.sv
