@@ -237,11 +237,12 @@ module pb_mesh_barrier_chk
     assert property (!switch_edge[l] |-> barrier_regs_sent[l] == sent_once_q[l]);
   end
 
+  // Ejection can consume the marker in the cycle the switch hands it over
   a_local_sent_after_issue :
   assert property ($rose(
       barrier_regs_sent[PORT_LOCAL]
   ) |-> $past(
-      eject_barrier_marker && sent_once_q[PORT_LOCAL]
+      eject_barrier_marker && (sent_once_q[PORT_LOCAL] || switch_barrier_marker_sent[PORT_LOCAL])
   ));
 
   // ==========================================================================
