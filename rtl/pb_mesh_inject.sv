@@ -1,0 +1,481 @@
+// ============================================================================
+// pb_mesh_inject.sv : spike port, routing tables and flit injection
+// ============================================================================
+
+module pb_mesh_inject
+  import pb_mesh_pkg::*;
+#(
+    parameter int unsigned MESH_X = 8,
+    parameter int unsigned MESH_Y = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Spike stream
+    input  logic                s_axis_spk_tvalid,
+    output logic                s_axis_spk_tready,
+    input  logic [STREAM_W-1:0] s_axis_spk_tdata,
+
+    // Barrier
+    input  logic [STEP_W-1:0] barrier_step,
+    input  logic              barrier_inject_open,
+    input  logic              barrier_inject_marker_req,
+    output logic              inject_barrier_marker_pending,
+    input  logic              regs_ctrl_flush,
+
+    // Local input
+    output logic          inject_input_valid,
+    output pb_mesh_flit_t inject_input_flit,
+    input  logic          input_inject_ready,
+
+    // Table access
+    input  logic                    regs_inject_req,
+    input  logic                    regs_inject_we,
+    input  logic                    regs_inject_record,
+    input  logic [RECORD_IDX_W-1:0] regs_inject_addr,
+    input  logic [    RECORD_W-1:0] regs_inject_wdata,
+    output logic                    inject_regs_gnt,
+    output logic                    inject_regs_rvalid,
+    output logic [    RECORD_W-1:0] inject_regs_rdata,
+
+    // Event pulses
+    output logic inject_regs_spike,
+    output logic inject_regs_flit,
+    output logic inject_regs_err_mask_range,
+    output logic inject_regs_err_empty_mask,
+    output logic inject_regs_err_zero_count,
+    output logic inject_regs_err_spike_step,
+    output logic inject_idle
+);
+
+  localparam int unsigned SPIKE_QUEUE_DEPTH = 4;
+  localparam int unsigned SPIKE_COUNT_W = $clog2(SPIKE_QUEUE_DEPTH + 1);
+  localparam int unsigned FLIT_QUEUE_DEPTH = 2;
+  localparam int unsigned FLIT_COUNT_W = $clog2(FLIT_QUEUE_DEPTH + 1);
+  localparam int unsigned ROOM_W = FLIT_COUNT_W + 1;
+
+  localparam int unsigned MACRO_W = 39;
+  localparam int unsigned MACRO_AW = 11;
+  localparam int unsigned HALF_W = RECORD_W / 2;
+  localparam int unsigned PAIRS = 2;
+  localparam int unsigned HALVES = 2;
+
+  // Tiles outside MESH_X by MESH_Y own the top bits of the mask
+  localparam int unsigned MESH_USED = MESH_X * MESH_Y;
+  localparam logic [MESH_TILES-1:0] MASK_IN_RANGE = {MESH_TILES{1'b1}} >> (MESH_TILES - MESH_USED);
+
+  if (MESH_X < 1 || MESH_X > MESH_MAX_DIM || MESH_Y < 1 || MESH_Y > MESH_MAX_DIM) begin : g_mesh_check
+    $error("pb_mesh_inject: MESH_X and MESH_Y must lie in 1 to %0d", MESH_MAX_DIM);
+  end
+
+  // Spike queue entry, a marker carries only its step
+  typedef struct packed {
+    logic                marker;
+    logic [STEP_W-1:0]   step;
+    logic [NEURON_W-1:0] neuron;
+  } spike_entry_t;
+
+  // ==========================================================================
+  // Declarations
+  // ==========================================================================
+  // Reserved bits of the beat are ignored
+  /* verilator lint_off UNUSEDSIGNAL */
+  pb_mesh_spk_beat_t                          port_beat;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                       port_fire;
+  logic                                       port_in_step;
+  logic                                       port_take;
+  logic                                       port_ready_q;
+
+  logic                                       marker_wait_q;
+  logic                                       marker_pending_q;
+  logic                  [        STEP_W-1:0] marker_step_q;
+  logic                                       marker_req;
+  logic                                       marker_push;
+  logic                                       marker_taken;
+
+  spike_entry_t                               queue_push_entry;
+  spike_entry_t                               queue_head_s0;
+  logic                                       queue_push;
+  logic                                       queue_pop;
+  logic                                       queue_full;
+  logic                                       queue_empty;
+  // Occupancy is not needed beside the flags
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                  [ SPIKE_COUNT_W-1:0] queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic                                       lookup_room_s0;
+  logic                                       lookup_issue_s0;
+  logic                                       neuron_read_s0;
+
+  logic                                       lookup_valid_s1;
+  logic                                       lookup_fresh_s1;
+  logic                                       lookup_marker_s1;
+  logic                  [        STEP_W-1:0] lookup_step_s1;
+  pb_mesh_neuron_entry_t                      lookup_held_s1;
+  pb_mesh_neuron_entry_t                      lookup_entry_s1;
+  logic                                       lookup_zero_s1;
+  logic                                       lookup_first_s1;
+  logic                                       lookup_marker_go_s1;
+  logic                                       lookup_done_s1;
+
+  logic                  [  RECORD_IDX_W-1:0] walk_index_q;
+  logic                  [RECORD_COUNT_W-1:0] walk_left_q;
+  logic                  [        STEP_W-1:0] walk_step_q;
+  logic                                       walk_busy_s1;
+  logic                                       walk_issue_s1;
+
+  logic                  [        ROOM_W-1:0] flit_claimed_s1;
+  logic                  [        ROOM_W-1:0] flit_limit_s1;
+  logic                                       record_slot_s1;
+  logic                                       record_read_s1;
+  logic                  [  RECORD_IDX_W-1:0] record_index_s1;
+  logic                  [        STEP_W-1:0] slot_step_s1;
+  logic                                       slot_valid_s1;
+
+  logic                                       slot_valid_s2;
+  logic                                       slot_marker_s2;
+  logic                                       slot_pair_s2;
+  logic                  [        STEP_W-1:0] slot_step_s2;
+  pb_mesh_record_t                            record_s2;
+  logic                  [    MESH_TILES-1:0] record_mask_s2;
+  logic                                       record_event_s2;
+  logic                                       record_range_s2;
+  logic                                       record_empty_s2;
+  pb_mesh_flit_t                              flit_s2;
+  logic                                       flit_push_s2;
+
+  pb_mesh_flit_t                              flit_head_s3;
+  logic                                       flit_pop_s3;
+  logic                                       flit_take_s3;
+  // The read slot count keeps the queue from filling past its depth
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                       flit_full_s3;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                       flit_empty_s3;
+  logic                  [  FLIT_COUNT_W-1:0] flit_count_s3;
+
+  logic                                       neuron_ce;
+  logic                                       neuron_we;
+  logic                  [      MACRO_AW-1:0] neuron_addr;
+  logic                  [       MACRO_W-1:0] neuron_wdata;
+  // The macros are wider than the entries they hold
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                  [       MACRO_W-1:0] neuron_rdata;
+
+  logic                  [       MACRO_W-1:0] record_rdata        [PAIRS] [HALVES];
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                  [      RECORD_W-1:0] record_word         [PAIRS];
+
+  logic                                       table_read_q;
+  logic                                       table_record_q;
+  logic                                       table_pair_q;
+
+  // ==========================================================================
+  // Spike port
+  // ==========================================================================
+  assign port_beat    = pb_mesh_spk_beat_t'(s_axis_spk_tdata);
+  assign port_fire    = s_axis_spk_tvalid && s_axis_spk_tready;
+  assign port_in_step = barrier_inject_open && port_beat.step == barrier_step;
+  assign port_take    = port_fire && port_in_step && !regs_ctrl_flush;
+
+  // tready is an AND of flops. A marker waiting for its queue slot closes the
+  // port, so at most one entry is pushed a cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) port_ready_q <= 1'b0;
+    else port_ready_q <= 1'b1;
+  end
+
+  assign s_axis_spk_tready = port_ready_q && !queue_full && !marker_wait_q;
+
+  // ==========================================================================
+  // Marker token
+  // ==========================================================================
+  // The request is queued one cycle late, so a spike taken in the request
+  // cycle is still ahead of the marker.
+  assign marker_req = barrier_inject_marker_req && !regs_ctrl_flush;
+  assign marker_push = marker_wait_q && !queue_full && !regs_ctrl_flush;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      marker_wait_q    <= 1'b0;
+      marker_pending_q <= 1'b0;
+      marker_step_q    <= '0;
+    end else begin
+      if (marker_req || marker_push || regs_ctrl_flush) begin
+        marker_wait_q <= marker_req;
+      end
+      if (marker_req || marker_taken || regs_ctrl_flush) begin
+        marker_pending_q <= marker_req;
+      end
+      if (marker_req) marker_step_q <= barrier_step;
+    end
+  end
+
+  assign inject_barrier_marker_pending = marker_pending_q;
+
+  // ==========================================================================
+  // Spike queue
+  // ==========================================================================
+  assign queue_push = port_take || marker_push;
+
+  always_comb begin
+    queue_push_entry.marker = marker_wait_q;
+    queue_push_entry.step   = marker_wait_q ? marker_step_q : port_beat.step;
+    queue_push_entry.neuron = marker_wait_q ? '0 : port_beat.neuron;
+  end
+
+  // FLUSH drains the queue one entry a cycle
+  assign queue_pop = lookup_issue_s0 || (regs_ctrl_flush && !queue_empty);
+
+  pb_fifo #(
+      .WIDTH($bits(spike_entry_t)),
+      .DEPTH(SPIKE_QUEUE_DEPTH)
+  ) u_spike_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (queue_push),
+      .push_data(queue_push_entry),
+      .full     (queue_full),
+      .pop      (queue_pop),
+      .pop_data (queue_head_s0),
+      .empty    (queue_empty),
+      .count    (queue_count)
+  );
+
+  // ==========================================================================
+  // Neuron lookup (s0)
+  // ==========================================================================
+  // A table access owns every macro in its cycle, so the lookup waits
+  assign lookup_room_s0  = !lookup_valid_s1 || lookup_done_s1;
+  assign lookup_issue_s0 = !queue_empty && lookup_room_s0 && !inject_regs_gnt && !regs_ctrl_flush;
+  assign neuron_read_s0  = lookup_issue_s0 && !queue_head_s0.marker;
+
+  assign inject_regs_gnt = regs_inject_req;
+
+  assign neuron_ce       = neuron_read_s0 || (inject_regs_gnt && !regs_inject_record);
+  assign neuron_we       = inject_regs_gnt && regs_inject_we;
+  assign neuron_addr     = inject_regs_gnt ? regs_inject_addr[MACRO_AW-1:0] : queue_head_s0.neuron;
+  assign neuron_wdata    = MACRO_W'(regs_inject_wdata[NEURON_ENTRY_W-1:0]);
+
+  pb_ram_sp_2048x39 u_neuron_ram (
+      .clk  (clk),
+      .ce   (neuron_ce),
+      .we   (neuron_we),
+      .addr (neuron_addr),
+      .wdata(neuron_wdata),
+      .rdata(neuron_rdata)
+  );
+
+  // ==========================================================================
+  // Neuron entry (s1)
+  // ==========================================================================
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_valid_s1 <= 1'b0;
+      lookup_fresh_s1 <= 1'b0;
+    end else begin
+      if (lookup_issue_s0 || lookup_done_s1 || regs_ctrl_flush) begin
+        lookup_valid_s1 <= lookup_issue_s0;
+      end
+      lookup_fresh_s1 <= neuron_read_s0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lookup_issue_s0) begin
+      lookup_marker_s1 <= queue_head_s0.marker;
+      lookup_step_s1   <= queue_head_s0.step;
+    end
+  end
+
+  // Read data lasts one cycle, so an entry that has to wait is kept here
+  always_ff @(posedge clk) begin
+    if (lookup_fresh_s1)
+      lookup_held_s1 <= pb_mesh_neuron_entry_t'(neuron_rdata[NEURON_ENTRY_W-1:0]);
+  end
+
+  assign lookup_entry_s1 = lookup_fresh_s1
+      ? pb_mesh_neuron_entry_t'(neuron_rdata[NEURON_ENTRY_W-1:0]) : lookup_held_s1;
+
+  // ==========================================================================
+  // Record walk (s1)
+  // ==========================================================================
+  // A record read is issued only when its flit is sure of a queue entry,
+  // counting the flit in the read stage and the one leaving this cycle.
+  assign flit_claimed_s1 = ROOM_W'(flit_count_s3) + ROOM_W'(slot_valid_s2);
+  assign flit_limit_s1 = ROOM_W'(FLIT_QUEUE_DEPTH) + ROOM_W'(flit_take_s3);
+  assign record_slot_s1 = flit_claimed_s1 < flit_limit_s1 && !inject_regs_gnt && !regs_ctrl_flush;
+
+  assign walk_busy_s1 = walk_left_q != '0;
+  assign walk_issue_s1 = walk_busy_s1 && record_slot_s1;
+
+  // The first record of a list is read straight from the neuron entry, so
+  // lists of one record follow each other without a gap.
+  assign lookup_marker_go_s1 = lookup_valid_s1 && !walk_busy_s1 && lookup_marker_s1 && record_slot_s1;
+  assign lookup_zero_s1 = lookup_valid_s1 && !walk_busy_s1 && !lookup_marker_s1
+      && lookup_entry_s1.count == '0 && !regs_ctrl_flush;
+  assign lookup_first_s1 = lookup_valid_s1 && !walk_busy_s1 && !lookup_marker_s1
+      && lookup_entry_s1.count != '0 && record_slot_s1;
+  assign lookup_done_s1 = lookup_marker_go_s1 || lookup_zero_s1 || lookup_first_s1;
+
+  assign record_read_s1 = walk_issue_s1 || lookup_first_s1;
+  assign record_index_s1 = walk_busy_s1 ? walk_index_q : lookup_entry_s1.base;
+  assign slot_step_s1 = walk_busy_s1 ? walk_step_q : lookup_step_s1;
+  assign slot_valid_s1 = record_read_s1 || lookup_marker_go_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_left_q <= '0;
+    end else begin
+      if (regs_ctrl_flush) walk_left_q <= '0;
+      else if (lookup_first_s1) walk_left_q <= lookup_entry_s1.count - RECORD_COUNT_W'(1);
+      else if (walk_issue_s1) walk_left_q <= walk_left_q - RECORD_COUNT_W'(1);
+    end
+  end
+
+  // The index wraps at the end of the table
+  always_ff @(posedge clk) begin
+    if (record_read_s1) walk_index_q <= record_index_s1 + RECORD_IDX_W'(1);
+    if (lookup_first_s1) walk_step_q <= lookup_step_s1;
+  end
+
+  // ==========================================================================
+  // Record table, two pairs of two halves
+  // ==========================================================================
+  // Index bit 11 picks the pair. The low half holds mask [37:0], the high
+  // half mask [63:38] and the axon, and a write fills both in one cycle.
+  for (genvar p = 0; p < PAIRS; p++) begin : g_pair
+    logic                regs_hit;
+    logic                walk_hit;
+    logic                pair_ce;
+    logic                pair_we;
+    logic [MACRO_AW-1:0] pair_addr;
+
+    assign regs_hit = inject_regs_gnt && regs_inject_record && regs_inject_addr[MACRO_AW] == 1'(p);
+    assign walk_hit = record_read_s1 && record_index_s1[MACRO_AW] == 1'(p);
+    assign pair_ce = regs_hit || walk_hit;
+    assign pair_we = inject_regs_gnt && regs_inject_we;
+    assign pair_addr = inject_regs_gnt ? regs_inject_addr[MACRO_AW-1:0] : record_index_s1[MACRO_AW-1:0];
+
+    for (genvar h = 0; h < HALVES; h++) begin : g_half
+      pb_ram_sp_2048x39 u_record_ram (
+          .clk  (clk),
+          .ce   (pair_ce),
+          .we   (pair_we),
+          .addr (pair_addr),
+          .wdata(MACRO_W'(regs_inject_wdata[h*HALF_W+:HALF_W])),
+          .rdata(record_rdata[p][h])
+      );
+    end
+
+    assign record_word[p] = {record_rdata[p][1][HALF_W-1:0], record_rdata[p][0][HALF_W-1:0]};
+  end
+
+  // ==========================================================================
+  // Flit build (s2)
+  // ==========================================================================
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) slot_valid_s2 <= 1'b0;
+    else slot_valid_s2 <= slot_valid_s1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (slot_valid_s1) begin
+      slot_marker_s2 <= lookup_marker_go_s1;
+      slot_pair_s2   <= record_index_s1[MACRO_AW];
+      slot_step_s2   <= slot_step_s1;
+    end
+  end
+
+  assign record_s2       = pb_mesh_record_t'(record_word[slot_pair_s2]);
+  assign record_mask_s2  = record_s2.mask & MASK_IN_RANGE;
+  assign record_event_s2 = slot_valid_s2 && !slot_marker_s2 && !regs_ctrl_flush;
+  assign record_range_s2 = record_event_s2 && (record_s2.mask & ~MASK_IN_RANGE) != '0;
+  assign record_empty_s2 = record_event_s2 && record_mask_s2 == '0;
+
+  always_comb begin
+    if (slot_marker_s2) begin
+      flit_s2.mask = '0;
+      flit_s2.axon = '0;
+      flit_s2.kind = FLIT_MARKER;
+    end else begin
+      flit_s2.mask = record_mask_s2;
+      flit_s2.axon = record_s2.axon;
+      flit_s2.kind = FLIT_EVENT;
+    end
+    flit_s2.step = slot_step_s2;
+  end
+
+  assign flit_push_s2 = slot_valid_s2 && !regs_ctrl_flush && (slot_marker_s2 || !record_empty_s2);
+
+  // ==========================================================================
+  // Flit queue (s3)
+  // ==========================================================================
+  // The head is offered until taken. FLUSH withdraws it and drains the queue.
+  assign inject_input_valid = !flit_empty_s3 && !regs_ctrl_flush;
+  assign inject_input_flit = flit_head_s3;
+  assign flit_take_s3 = inject_input_valid && input_inject_ready;
+  assign flit_pop_s3 = flit_take_s3 || (regs_ctrl_flush && !flit_empty_s3);
+  assign marker_taken = flit_take_s3 && flit_head_s3.kind == FLIT_MARKER;
+
+  pb_fifo #(
+      .WIDTH(FLIT_W),
+      .DEPTH(FLIT_QUEUE_DEPTH)
+  ) u_flit_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (flit_push_s2),
+      .push_data(flit_s2),
+      .full     (flit_full_s3),
+      .pop      (flit_pop_s3),
+      .pop_data (flit_head_s3),
+      .empty    (flit_empty_s3),
+      .count    (flit_count_s3)
+  );
+
+  // ==========================================================================
+  // Table read data
+  // ==========================================================================
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) table_read_q <= 1'b0;
+    else table_read_q <= inject_regs_gnt && !regs_inject_we;
+  end
+
+  always_ff @(posedge clk) begin
+    if (inject_regs_gnt) begin
+      table_record_q <= regs_inject_record;
+      table_pair_q   <= regs_inject_addr[MACRO_AW];
+    end
+  end
+
+  assign inject_regs_rvalid = table_read_q;
+  assign inject_regs_rdata  = table_record_q ? record_word[table_pair_q]
+                                             : RECORD_W'(neuron_rdata[NEURON_ENTRY_W-1:0]);
+
+  // ==========================================================================
+  // Event pulses
+  // ==========================================================================
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inject_regs_spike          <= 1'b0;
+      inject_regs_flit           <= 1'b0;
+      inject_regs_err_mask_range <= 1'b0;
+      inject_regs_err_empty_mask <= 1'b0;
+      inject_regs_err_zero_count <= 1'b0;
+      inject_regs_err_spike_step <= 1'b0;
+    end else begin
+      inject_regs_spike          <= port_fire;
+      inject_regs_flit           <= flit_take_s3 && flit_head_s3.kind == FLIT_EVENT;
+      inject_regs_err_mask_range <= record_range_s2;
+      inject_regs_err_empty_mask <= record_empty_s2;
+      inject_regs_err_zero_count <= lookup_zero_s1;
+      inject_regs_err_spike_step <= port_fire && !port_in_step;
+    end
+  end
+
+  assign inject_idle = queue_empty && !lookup_valid_s1 && !walk_busy_s1 && !slot_valid_s2
+      && flit_empty_s3 && !marker_wait_q && !marker_pending_q;
+
+endmodule
