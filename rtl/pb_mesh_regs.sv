@@ -1,0 +1,534 @@
+// ============================================================================
+// pb_mesh_regs.sv : router APB registers, counters and table windows
+// ============================================================================
+
+module pb_mesh_regs
+  import pb_mesh_pkg::*;
+#(
+    parameter int unsigned MESH_X     = 8,
+    parameter int unsigned MESH_Y     = 8,
+    parameter int unsigned APB_ADDR_W = 17
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // APB3 slave
+    input  logic                  s_apb_psel,
+    input  logic                  s_apb_penable,
+    input  logic                  s_apb_pwrite,
+    // Byte address bits [1:0] are ignored
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [APB_ADDR_W-1:0] s_apb_paddr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [          31:0] s_apb_pwdata,
+    output logic [          31:0] s_apb_prdata,
+    output logic                  s_apb_pready,
+    output logic                  s_apb_pslverr,
+
+    // Straps
+    input logic [COORD_W-1:0] tile_x,
+    input logic [COORD_W-1:0] tile_y,
+
+    // Control
+    output logic              regs_ctrl_run,
+    output logic              regs_ctrl_tile_en,
+    output logic              regs_ctrl_flush,
+    output logic              regs_barrier_stop_en,
+    output logic [STEP_W-1:0] regs_barrier_stop_step,
+    output logic              regs_barrier_step_write,
+    output logic [STEP_W-1:0] regs_barrier_step_wdata,
+
+    // Barrier status
+    input logic                 barrier_regs_busy,
+    input logic [   STEP_W-1:0] barrier_step,
+    input logic                 barrier_regs_armed,
+    input logic                 barrier_regs_step_req,
+    input logic                 barrier_regs_step_done,
+    input logic                 barrier_regs_step_tile_en,
+    input logic [NUM_PORTS-1:0] barrier_regs_sent,
+    input logic [NUM_PORTS-1:0] input_barrier_seen,
+    input logic                 inject_barrier_marker_pending,
+    input logic                 barrier_regs_err_step_protocol,
+    input logic                 barrier_regs_complete,
+    input logic [COUNTER_W-1:0] barrier_regs_cycles,
+    input logic                 router_regs_empty,
+    input logic [NUM_LINKS-1:0] router_regs_live,
+
+    // Table access
+    output logic                    regs_inject_req,
+    output logic                    regs_inject_we,
+    output logic                    regs_inject_record,
+    output logic [RECORD_IDX_W-1:0] regs_inject_addr,
+    output logic [    RECORD_W-1:0] regs_inject_wdata,
+    input  logic                    inject_regs_gnt,
+    input  logic                    inject_regs_rvalid,
+    input  logic [    RECORD_W-1:0] inject_regs_rdata,
+
+    // Event pulses
+    input logic                 inject_regs_spike,
+    input logic                 inject_regs_flit,
+    input logic                 inject_regs_err_mask_range,
+    input logic                 inject_regs_err_empty_mask,
+    input logic                 inject_regs_err_zero_count,
+    input logic                 inject_regs_err_spike_step,
+    input logic [NUM_PORTS-1:0] input_regs_err_route,
+    input logic [NUM_PORTS-1:0] input_regs_err_barrier_step,
+    input logic [NUM_PORTS-1:0] input_regs_drop,
+    input logic [NUM_LINKS-1:0] output_regs_flit,
+    input logic [NUM_LINKS-1:0] output_regs_marker,
+    input logic                 eject_regs_event,
+    input logic                 eject_regs_sink
+);
+
+  // ==========================================================================
+  // Register map
+  // ==========================================================================
+  localparam int unsigned WORD_W = APB_ADDR_W - 2;
+
+  if (APB_ADDR_W != 17) begin : g_addr_check
+    $error("pb_mesh_regs: the map needs APB_ADDR_W of 17");
+  end
+
+  localparam logic [WORD_W-1:0] REG_CTRL = WORD_W'('h0000 >> 2);
+  localparam logic [WORD_W-1:0] REG_STEP = WORD_W'('h0004 >> 2);
+  localparam logic [WORD_W-1:0] REG_STOP = WORD_W'('h0008 >> 2);
+  localparam logic [WORD_W-1:0] REG_STATUS = WORD_W'('h000C >> 2);
+  localparam logic [WORD_W-1:0] REG_ERROR = WORD_W'('h0010 >> 2);
+  localparam logic [WORD_W-1:0] REG_CONFIG = WORD_W'('h0014 >> 2);
+  localparam logic [WORD_W-1:0] REG_CNT_BASE = WORD_W'('h0020 >> 2);
+  localparam logic [WORD_W-1:0] REG_BARRIER_CYCLES = WORD_W'('h004C >> 2);
+  localparam logic [WORD_W-1:0] REG_CNT_ERR_BASE = WORD_W'('h0060 >> 2);
+
+  // NEURON[n] at word 0x2000 + n, RECORD[r] part k at word 0x4000 + 4r + k
+  localparam int unsigned NEURON_TAG_W = WORD_W - NEURON_W;
+  localparam logic [NEURON_TAG_W-1:0] NEURON_TAG = NEURON_TAG_W'('h08000 >> (NEURON_W + 2));
+  localparam int unsigned RECORD_PART_W = 2;
+
+  typedef enum logic [RECORD_PART_W-1:0] {
+    PART_MASK_LO = 2'd0,
+    PART_MASK_HI = 2'd1,
+    PART_AXON    = 2'd2
+  } record_part_e;
+
+  // Counter order follows the map, the error counters after CNT_BARRIERS
+  localparam int unsigned NUM_EVENT_COUNTERS = 11;
+  localparam int unsigned NUM_COUNTERS = NUM_EVENT_COUNTERS + NUM_ERRORS;
+  localparam int unsigned INC_W = $clog2(NUM_PORTS + 1);
+
+  localparam int unsigned CNT_SPIKES = 0;
+  localparam int unsigned CNT_FLITS_INJECTED = 1;
+  localparam int unsigned CNT_EVENTS_EJECTED = 2;
+  localparam int unsigned CNT_EVENTS_SUNK = 3;
+  localparam int unsigned CNT_FLITS_LINK = 4;
+  localparam int unsigned CNT_MARKERS = 8;
+  localparam int unsigned CNT_DROPPED = 9;
+  localparam int unsigned CNT_BARRIERS = 10;
+
+  typedef struct packed {
+    logic flush;
+    logic tile_en;
+    logic run;
+  } ctrl_t;
+
+  typedef struct packed {
+    logic              enable;
+    logic [14:0]       reserved;
+    logic [STEP_W-1:0] step;
+  } stop_t;
+
+  typedef struct packed {
+    logic [NUM_LINKS-1:0] live;
+    logic [NUM_PORTS-1:0] sent;
+    logic [NUM_PORTS-1:0] seen;
+    logic                 empty;
+    logic                 marker_pending;
+    logic                 step_tile_en;
+    logic                 busy;
+    logic                 step_done;
+    logic                 step_req;
+    logic                 armed;
+  } status_t;
+
+  typedef struct packed {
+    logic [3:0]         mesh_y;
+    logic [3:0]         mesh_x;
+    logic               reserved_y;
+    logic [COORD_W-1:0] tile_y;
+    logic               reserved_x;
+    logic [COORD_W-1:0] tile_x;
+  } config_t;
+
+  // ==========================================================================
+  // Address decode
+  // ==========================================================================
+  logic                      live_q;
+  logic                      apb_setup;
+  logic                      apb_access;
+  logic                      apb_unseen;
+  logic                      apb_decode;
+  logic                      apb_write;
+  logic                      setup_write;
+  logic                      setup_read;
+  logic         [WORD_W-1:0] setup_word;
+  logic                      setup_register;
+  logic                      setup_counter;
+  logic                      setup_neuron;
+  logic                      setup_record;
+  record_part_e              setup_part;
+  logic                      setup_table;
+  logic                      setup_mapped;
+  logic                      setup_refused;
+  // Only TILE_EN of the written value is checked in the setup phase
+  /* verilator lint_off UNUSEDSIGNAL */
+  ctrl_t                     setup_ctrl;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [      31:0] setup_rdata;
+
+  assign apb_setup = s_apb_psel && !s_apb_penable;
+  assign apb_access = s_apb_psel && s_apb_penable;
+
+  // An access phase in the first cycle after reset has its setup phase in
+  // reset. It is decoded like a setup of its own that answers PSLVERR and
+  // zero, so it completes one cycle later with no effect.
+  assign apb_unseen = apb_access && !live_q;
+  assign apb_decode = apb_setup || apb_unseen;
+
+  assign setup_write = apb_setup && s_apb_pwrite;
+  assign setup_read = apb_setup && !s_apb_pwrite;
+  assign setup_word = s_apb_paddr[APB_ADDR_W-1:2];
+  assign setup_part = record_part_e'(setup_word[RECORD_PART_W-1:0]);
+  assign setup_ctrl = ctrl_t'(s_apb_pwdata[$bits(ctrl_t)-1:0]);
+
+  assign setup_counter = (setup_word >= REG_CNT_BASE && setup_word <= REG_BARRIER_CYCLES)
+      || (setup_word >= REG_CNT_ERR_BASE && setup_word < REG_CNT_ERR_BASE + WORD_W'(NUM_ERRORS));
+  assign setup_register = setup_word <= REG_CONFIG || setup_counter;
+  assign setup_neuron = setup_word[WORD_W-1:NEURON_W] == NEURON_TAG;
+  assign setup_record = setup_word[WORD_W-1] && setup_word[RECORD_PART_W-1:0] != 2'd3;
+  assign setup_mapped = setup_register || setup_neuron || setup_record;
+
+  // Mask writes only fill the staging register
+  assign setup_table = setup_neuron || (setup_record && (!s_apb_pwrite || setup_part == PART_AXON));
+
+  // A TILE_EN change or a STEP write is refused while RUN or BUSY is set.
+  // BUSY cannot rise while RUN is clear, so the setup-phase decision holds.
+  always_comb begin
+    setup_refused = 1'b0;
+    if (setup_write && setup_word == REG_CTRL) begin
+      setup_refused = setup_ctrl.tile_en != regs_ctrl_tile_en && (regs_ctrl_run || barrier_regs_busy);
+    end
+    if (setup_write && setup_word == REG_STEP) begin
+      setup_refused = regs_ctrl_run || barrier_regs_busy;
+    end
+  end
+
+  // ==========================================================================
+  // APB handshake
+  // ==========================================================================
+  logic                               pslverr_q;
+  logic            [            31:0] prdata_q;
+  logic                               ctrl_write_q;
+  logic                               step_write_q;
+  logic                               stop_write_q;
+  logic                               error_write_q;
+  logic                               mask_lo_write_q;
+  logic                               mask_hi_write_q;
+  logic                               cycles_write_q;
+  logic            [NUM_COUNTERS-1:0] counter_write_q;
+  logic            [NUM_COUNTERS-1:0] setup_counter_hit;
+
+  logic                               table_wait_q;
+  logic                               table_req_q;
+  logic                               table_we_q;
+  logic                               table_record_q;
+  logic            [RECORD_IDX_W-1:0] table_addr_q;
+  logic            [    RECORD_W-1:0] table_wdata_q;
+  record_part_e                       table_part_q;
+  logic            [  MESH_TILES-1:0] staging_q;
+  logic                               table_start;
+  logic                               table_done;
+  logic            [    RECORD_W-1:0] setup_table_wdata;
+  logic            [            31:0] table_rdata;
+  pb_mesh_record_t                    table_record;
+
+  always_comb begin
+    for (int c = 0; c < NUM_COUNTERS; c++) begin
+      if (c < NUM_EVENT_COUNTERS) begin
+        setup_counter_hit[c] = setup_word == REG_CNT_BASE + WORD_W'(c);
+      end else begin
+        setup_counter_hit[c] = setup_word == REG_CNT_ERR_BASE + WORD_W'(c - NUM_EVENT_COUNTERS);
+      end
+    end
+  end
+
+  // Only a clean setup phase reaches a register or a table
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q          <= 1'b0;
+      pslverr_q       <= 1'b0;
+      ctrl_write_q    <= 1'b0;
+      step_write_q    <= 1'b0;
+      stop_write_q    <= 1'b0;
+      error_write_q   <= 1'b0;
+      mask_lo_write_q <= 1'b0;
+      mask_hi_write_q <= 1'b0;
+      cycles_write_q  <= 1'b0;
+      counter_write_q <= '0;
+    end else begin
+      live_q <= 1'b1;
+      if (apb_decode) begin
+        ctrl_write_q    <= setup_write && setup_word == REG_CTRL;
+        step_write_q    <= setup_write && setup_word == REG_STEP;
+        stop_write_q    <= setup_write && setup_word == REG_STOP;
+        error_write_q   <= setup_write && setup_word == REG_ERROR;
+        mask_lo_write_q <= setup_write && setup_record && setup_part == PART_MASK_LO;
+        mask_hi_write_q <= setup_write && setup_record && setup_part == PART_MASK_HI;
+        cycles_write_q  <= setup_write && setup_word == REG_BARRIER_CYCLES;
+        counter_write_q <= setup_write ? setup_counter_hit : '0;
+        pslverr_q       <= apb_unseen || !setup_mapped || setup_refused;
+      end
+    end
+  end
+
+  // A table access holds PREADY low until the write is granted or the read
+  // data is back (one wait state for a write, two for a read).
+  assign table_start = apb_setup && setup_table;
+  assign table_done  = table_we_q ? table_req_q && inject_regs_gnt : inject_regs_rvalid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_wait_q <= 1'b0;
+      table_req_q  <= 1'b0;
+    end else begin
+      if (table_start || table_done) table_wait_q <= table_start;
+      if (table_start || inject_regs_gnt) table_req_q <= table_start;
+    end
+  end
+
+  always_comb begin
+    setup_table_wdata = RECORD_W'(s_apb_pwdata[NEURON_ENTRY_W-1:0]);
+    if (setup_record) setup_table_wdata = {s_apb_pwdata[AXON_W-1:0], staging_q};
+  end
+
+  always_ff @(posedge clk) begin
+    if (table_start) begin
+      table_we_q <= s_apb_pwrite;
+      table_record_q <= setup_record;
+      table_part_q <= setup_part;
+      table_addr_q   <= setup_record ? setup_word[RECORD_PART_W+:RECORD_IDX_W]
+                                     : RECORD_IDX_W'(setup_word[NEURON_W-1:0]);
+      table_wdata_q <= setup_table_wdata;
+    end
+  end
+
+  assign regs_inject_req    = table_req_q;
+  assign regs_inject_we     = table_we_q;
+  assign regs_inject_record = table_record_q;
+  assign regs_inject_addr   = table_addr_q;
+  assign regs_inject_wdata  = table_wdata_q;
+
+  assign table_record       = pb_mesh_record_t'(inject_regs_rdata);
+
+  always_comb begin
+    table_rdata = 32'(inject_regs_rdata[NEURON_ENTRY_W-1:0]);
+    if (table_record_q) begin
+      case (table_part_q)
+        PART_MASK_LO: table_rdata = table_record.mask[31:0];
+        PART_MASK_HI: table_rdata = table_record.mask[63:32];
+        default:      table_rdata = 32'(table_record.axon);
+      endcase
+    end
+  end
+
+  // Register reads are decoded in the setup phase and table reads land when
+  // the data returns, so PRDATA is always a flop.
+  always_ff @(posedge clk) begin
+    if (apb_decode) prdata_q <= (setup_read && !setup_table) ? setup_rdata : '0;
+    else if (table_wait_q && inject_regs_rvalid) prdata_q <= table_rdata;
+  end
+
+  assign s_apb_pready  = apb_access && live_q && !table_wait_q;
+  assign s_apb_prdata  = prdata_q;
+  assign s_apb_pslverr = pslverr_q;
+  assign apb_write     = apb_access && s_apb_pready && !pslverr_q;
+
+  // ==========================================================================
+  // Control
+  // ==========================================================================
+  ctrl_t              ctrl_q;
+  stop_t              stop_q;
+  logic               step_pulse_q;
+  logic  [STEP_W-1:0] step_wdata_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_q       <= '0;
+      stop_q       <= '0;
+      step_pulse_q <= 1'b0;
+      step_wdata_q <= '0;
+    end else begin
+      step_pulse_q <= apb_write && step_write_q;
+      if (apb_write && ctrl_write_q) ctrl_q <= ctrl_t'(s_apb_pwdata[$bits(ctrl_t)-1:0]);
+      if (apb_write && stop_write_q) begin
+        stop_q.enable <= s_apb_pwdata[31];
+        stop_q.step   <= s_apb_pwdata[STEP_W-1:0];
+      end
+      if (apb_write && step_write_q) step_wdata_q <= s_apb_pwdata[STEP_W-1:0];
+    end
+  end
+
+  assign regs_ctrl_run           = ctrl_q.run;
+  assign regs_ctrl_tile_en       = ctrl_q.tile_en;
+  assign regs_ctrl_flush         = ctrl_q.flush;
+  assign regs_barrier_stop_en    = stop_q.enable;
+  assign regs_barrier_stop_step  = stop_q.step;
+  assign regs_barrier_step_write = step_pulse_q;
+  assign regs_barrier_step_wdata = step_wdata_q;
+
+  // ==========================================================================
+  // Record staging
+  // ==========================================================================
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      staging_q <= '0;
+    end else begin
+      if (apb_write && mask_lo_write_q) staging_q[31:0] <= s_apb_pwdata;
+      if (apb_write && mask_hi_write_q) staging_q[63:32] <= s_apb_pwdata;
+    end
+  end
+
+  // ==========================================================================
+  // Error flags
+  // ==========================================================================
+  logic [NUM_ERRORS-1:0] error_q;
+  logic [NUM_ERRORS-1:0] error_set;
+  logic [NUM_ERRORS-1:0] error_clear;
+  logic [     INC_W-1:0] error_inc   [NUM_ERRORS];
+
+  always_comb begin
+    error_inc[ERR_ROUTE]         = INC_W'($countones(input_regs_err_route));
+    error_inc[ERR_MASK_RANGE]    = INC_W'(inject_regs_err_mask_range);
+    error_inc[ERR_BARRIER_STEP]  = INC_W'($countones(input_regs_err_barrier_step));
+    error_inc[ERR_STEP_PROTOCOL] = INC_W'(barrier_regs_err_step_protocol);
+    error_inc[ERR_SPIKE_STEP]    = INC_W'(inject_regs_err_spike_step);
+    error_inc[ERR_EMPTY_MASK]    = INC_W'(inject_regs_err_empty_mask);
+    error_inc[ERR_ZERO_COUNT]    = INC_W'(inject_regs_err_zero_count);
+    for (int e = 0; e < NUM_ERRORS; e++) error_set[e] = error_inc[e] != '0;
+  end
+
+  assign error_clear = (apb_write && error_write_q) ? s_apb_pwdata[NUM_ERRORS-1:0] : '0;
+
+  // A flag raised in the cycle of its clearing write stays set
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) error_q <= '0;
+    else error_q <= (error_q & ~error_clear) | error_set;
+  end
+
+  // ==========================================================================
+  // Counters
+  // ==========================================================================
+  logic [   COUNTER_W-1:0] counter_q     [NUM_COUNTERS];
+  logic [       INC_W-1:0] counter_inc   [NUM_COUNTERS];
+  logic [NUM_COUNTERS-1:0] counter_clear;
+
+  always_comb begin
+    counter_inc[CNT_SPIKES]         = INC_W'(inject_regs_spike);
+    counter_inc[CNT_FLITS_INJECTED] = INC_W'(inject_regs_flit);
+    counter_inc[CNT_EVENTS_EJECTED] = INC_W'(eject_regs_event);
+    counter_inc[CNT_EVENTS_SUNK]    = INC_W'(eject_regs_sink);
+    for (int l = 0; l < NUM_LINKS; l++) counter_inc[CNT_FLITS_LINK+l] = INC_W'(output_regs_flit[l]);
+    counter_inc[CNT_MARKERS]  = INC_W'($countones(output_regs_marker));
+    counter_inc[CNT_DROPPED]  = INC_W'($countones(input_regs_drop));
+    counter_inc[CNT_BARRIERS] = INC_W'(barrier_regs_complete);
+    for (int e = 0; e < NUM_ERRORS; e++) counter_inc[NUM_EVENT_COUNTERS+e] = error_inc[e];
+  end
+
+  assign counter_clear = apb_write ? counter_write_q : '0;
+
+  // Events in the cycle of a clearing write are counted from zero
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NUM_COUNTERS; c++) counter_q[c] <= '0;
+    end else begin
+      for (int c = 0; c < NUM_COUNTERS; c++) begin
+        if (counter_clear[c]) counter_q[c] <= COUNTER_W'(counter_inc[c]);
+        else counter_q[c] <= counter_q[c] + COUNTER_W'(counter_inc[c]);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Barrier length
+  // ==========================================================================
+  // The barrier keeps the length of the last barrier. A local copy follows it
+  // so that a write can clear it. The copy reloads whenever the value moves
+  // and once more after each completion, in case two barriers of the same
+  // length follow each other.
+  logic [COUNTER_W-1:0] cycles_q;
+  logic [COUNTER_W-1:0] cycles_seen_q;
+  logic                 cycles_complete_q;
+  logic                 cycles_load;
+
+  assign cycles_load = cycles_complete_q || barrier_regs_cycles != cycles_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycles_q          <= '0;
+      cycles_seen_q     <= '0;
+      cycles_complete_q <= 1'b0;
+    end else begin
+      cycles_seen_q     <= barrier_regs_cycles;
+      cycles_complete_q <= barrier_regs_complete;
+      if (cycles_load) cycles_q <= barrier_regs_cycles;
+      else if (apb_write && cycles_write_q) cycles_q <= '0;
+    end
+  end
+
+  // ==========================================================================
+  // Read data
+  // ==========================================================================
+  status_t status;
+  config_t config_value;
+
+  // S and ARMED are loaded one cycle after the pulse of a taken STEP write,
+  // so a read set up in the pulse cycle takes the written values.
+  always_comb begin
+    status.live           = router_regs_live;
+    status.sent           = barrier_regs_sent;
+    status.seen           = input_barrier_seen;
+    status.empty          = router_regs_empty;
+    status.marker_pending = inject_barrier_marker_pending;
+    status.step_tile_en   = barrier_regs_step_tile_en;
+    status.busy           = barrier_regs_busy;
+    status.step_done      = barrier_regs_step_done;
+    status.step_req       = barrier_regs_step_req;
+    status.armed          = barrier_regs_armed || step_pulse_q;
+  end
+
+  always_comb begin
+    config_value.mesh_y     = 4'(MESH_Y);
+    config_value.mesh_x     = 4'(MESH_X);
+    config_value.reserved_y = 1'b0;
+    config_value.tile_y     = tile_y;
+    config_value.reserved_x = 1'b0;
+    config_value.tile_x     = tile_x;
+  end
+
+  always_comb begin
+    setup_rdata = '0;
+    case (setup_word)
+      REG_CTRL:           setup_rdata = 32'(ctrl_q);
+      REG_STEP:           setup_rdata = 32'(step_pulse_q ? step_wdata_q : barrier_step);
+      REG_STOP:           setup_rdata = stop_q;
+      REG_STATUS:         setup_rdata = 32'(status);
+      REG_ERROR:          setup_rdata = 32'(error_q);
+      REG_CONFIG:         setup_rdata = 32'(config_value);
+      REG_BARRIER_CYCLES: setup_rdata = cycles_q;
+      default: begin
+        for (int c = 0; c < NUM_COUNTERS; c++) begin
+          if (setup_counter_hit[c]) setup_rdata = counter_q[c];
+        end
+      end
+    endcase
+  end
+
+endmodule
