@@ -164,6 +164,9 @@ module pb_mesh_inject
   /* verilator lint_off UNUSEDSIGNAL */
   logic                  [       MACRO_W-1:0] neuron_rdata;
 
+  logic                  [         PAIRS-1:0] record_ce;
+  logic                  [         PAIRS-1:0] record_we;
+  logic                  [      MACRO_AW-1:0] record_addr         [PAIRS];
   logic                  [       MACRO_W-1:0] record_rdata        [PAIRS] [HALVES];
   /* verilator lint_on UNUSEDSIGNAL */
   logic                  [      RECORD_W-1:0] record_word         [PAIRS];
@@ -347,24 +350,21 @@ module pb_mesh_inject
   // Index bit 11 picks the pair. The low half holds mask [37:0], the high
   // half mask [63:38] and the axon, and a write fills both in one cycle.
   for (genvar p = 0; p < PAIRS; p++) begin : g_pair
-    logic                regs_hit;
-    logic                walk_hit;
-    logic                pair_ce;
-    logic                pair_we;
-    logic [MACRO_AW-1:0] pair_addr;
+    logic regs_hit;
+    logic walk_hit;
 
     assign regs_hit = inject_regs_gnt && regs_inject_record && regs_inject_addr[MACRO_AW] == 1'(p);
     assign walk_hit = record_read_s1 && record_index_s1[MACRO_AW] == 1'(p);
-    assign pair_ce = regs_hit || walk_hit;
-    assign pair_we = inject_regs_gnt && regs_inject_we;
-    assign pair_addr = inject_regs_gnt ? regs_inject_addr[MACRO_AW-1:0] : record_index_s1[MACRO_AW-1:0];
+    assign record_ce[p] = regs_hit || walk_hit;
+    assign record_we[p] = inject_regs_gnt && regs_inject_we;
+    assign record_addr[p] = inject_regs_gnt ? regs_inject_addr[MACRO_AW-1:0] : record_index_s1[MACRO_AW-1:0];
 
     for (genvar h = 0; h < HALVES; h++) begin : g_half
       pb_ram_sp_2048x39 u_record_ram (
           .clk  (clk),
-          .ce   (pair_ce),
-          .we   (pair_we),
-          .addr (pair_addr),
+          .ce   (record_ce[p]),
+          .we   (record_we[p]),
+          .addr (record_addr[p]),
           .wdata(MACRO_W'(regs_inject_wdata[h*HALF_W+:HALF_W])),
           .rdata(record_rdata[p][h])
       );
