@@ -1,4 +1,6 @@
 rtl/chk/pb_mesh_eject_chk.sv
 rtl/chk/pb_mesh_barrier_chk.sv
 rtl/chk/pb_mesh_router_chk.sv
+rtl/chk/pb_mesh_inject_chk.sv
+rtl/chk/pb_mesh_regs_chk.sv
 rtl/chk/pb_mesh_binds.sv
