@@ -296,12 +296,14 @@ class RouterModel:
         self.edges = edge_ports(x, y, mesh_x, mesh_y)
         self.neurons = {}
         self.records = {}
-        self.tile_en = True
         self.reset(step)
+        self.tile_en = True
 
     def reset(self, step=0):
-        """Register state after rst_n. The tables keep their contents."""
+        """Register state after rst_n, CTRL.TILE_EN clear. The tables keep
+        their contents."""
         self.step = step & STEP_MASK
+        self.tile_en = False
         self.counters = Counter({name: 0 for name in COUNTERS})
         self.error_flags = 0
 

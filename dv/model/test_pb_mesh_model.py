@@ -208,6 +208,16 @@ def test_router_spike_errors():
 # ============================================================================
 # Barrier
 # ============================================================================
+def test_reset_keeps_tables_and_clears_the_rest():
+    router = RouterModel(3, 4, step=9)
+    router.set_record(5, 1, 2)
+    router.complete_barrier()
+    router.reset()
+    assert router.records == {5: (1, 2)}
+    assert router.step == 0 and not router.tile_en
+    assert not any(router.counters.values()) and router.error_flags == 0
+
+
 def test_marker_of_another_step_is_dropped():
     router = RouterModel(3, 4, step=4)
     assert router.marker(4, WEST)
