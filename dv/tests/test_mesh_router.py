@@ -1,0 +1,544 @@
+# ============================================================================
+# test_mesh_router.py : one-router tests of the mesh spike router
+# ============================================================================
+
+import cocotb
+from cocotb.triggers import FallingEdge, RisingEdge
+
+import dv.model.pb_mesh_model as mm
+from dv.model.pb_mesh_model import EAST, LINKS, LOCAL, NORTH, PORT_NAMES, SOUTH, SUBTREE, WEST
+from dv.tb import mesh_regs as regs
+from dv.tb.mesh_router_env import MeshRouterEnv, cover_report, level
+
+CENTRE = (3, 4)
+CORNERS = ((0, 0), (7, 0), (0, 7), (7, 7))
+EDGES = ((4, 0), (7, 3), (2, 7), (0, 5))
+POSITIONS = CORNERS + EDGES + (CENTRE,)
+LINE = (1, 4)
+
+
+# ============================================================================
+# Stimulus
+# ============================================================================
+def tiles_of(mask):
+    return [bit for bit in range(mm.MESH_TILES) if mask >> bit & 1]
+
+
+def pick_mask(rng, region, most=4):
+    """A random non-empty part of a region, or 0 for an empty region."""
+    tiles = tiles_of(region)
+    if not tiles:
+        return 0
+    chosen = rng.sample(tiles, rng.randint(1, min(most, len(tiles))))
+    return sum(1 << tile for tile in chosen)
+
+
+def link_mask(rng, model, source, outputs=None):
+    """A mask that a neighbour may send on input source."""
+    outputs = [port for port in (outputs or SUBTREE[source]) if model.regions[port]]
+    mask = 0
+    for port in rng.sample(outputs, rng.randint(1, len(outputs))):
+        mask |= pick_mask(rng, model.regions[port])
+    return mask
+
+
+def record_mask(rng, model, in_range):
+    kind = rng.random()
+    if kind < 0.05:
+        return 0
+    if kind < 0.1:
+        return rng.getrandbits(64)
+    if kind < 0.15:
+        return in_range
+    ports = rng.sample(mm.PORTS, rng.randint(1, 3))
+    return sum(pick_mask(rng, model.regions[port]) for port in ports)
+
+
+def random_tables(rng, model, neurons, max_count=8):
+    """Neuron entries over scattered record lists, some of them wrapping."""
+    in_range = mm.mesh_mask(model.mesh_x, model.mesh_y)
+    entries = {}
+    records = {}
+    for neuron in neurons:
+        count = rng.choice((0, 1, 1, 2, 3, rng.randint(1, max_count)))
+        base = rng.choice((rng.randrange(mm.NUM_RECORDS), mm.NUM_RECORDS - 1 - rng.randrange(4)))
+        entries[neuron] = (base, count)
+        for offset in range(count):
+            index = (base + offset) % mm.NUM_RECORDS
+            if index not in records:
+                records[index] = (record_mask(rng, model, in_range), rng.randrange(1 << 12))
+    return entries, records
+
+
+def link_events(rng, env, link, step, count):
+    return [mm.event_flit(rng.randrange(1 << 12), step, link_mask(rng, env.model, link.port)) for _ in range(count)]
+
+
+async def start(dut, position=CENTRE, mesh=(8, 8), step=0):
+    env = MeshRouterEnv(dut, *position, *mesh)
+    await env.start(step=step)
+    return env
+
+
+async def finish(env):
+    await env.drain()
+    await env.check_counters()
+    env.finish()
+
+
+# ============================================================================
+# Reset values and straps
+# ============================================================================
+@cocotb.test()
+async def mesh_reset_values(dut):
+    env = MeshRouterEnv(dut, *CENTRE)
+    for x, y in POSITIONS:
+        env.place(x, y)
+        await env.reset()
+        await env.wait_cycles(4)
+        edges = env.model.edges
+        live = regs.port_bits(set(LINKS) - edges) << regs.STATUS_LIVE_SHIFT
+        expected = regs.status_reset(edges) | live
+        status = await env.read_reg("STATUS")
+        env.check(status == expected, f"({x}, {y}): STATUS reads {status:#x}, expected {expected:#x}")
+        config = await env.read_reg("CONFIG")
+        expected = regs.config_value(x, y, 8, 8)
+        env.check(config == expected, f"({x}, {y}): CONFIG reads {config:#x}, expected {expected:#x}")
+        for name, value in regs.RESET_VALUES.items():
+            if name != "STATUS":
+                read = await env.read_reg(name)
+                env.check(read == value, f"({x}, {y}): {name} reads {read:#x} after reset, expected {value:#x}")
+
+    # unmapped addresses answer PSLVERR, read zero and ignore writes
+    for address in regs.UNMAPPED:
+        value = await regs.read(env.apb, address, error=True)
+        env.check(value == 0, f"unmapped {address:#07x} reads {value:#x}")
+        await regs.write(env.apb, address, 0xFFFFFFFF, error=True)
+    await env.check_counters()
+    env.finish()
+
+
+# ============================================================================
+# Unicast and link paths
+# ============================================================================
+@cocotb.test()
+async def mesh_unicast_each_output(dut):
+    env = await start(dut, step=0x1234)
+    rng = env.random
+    records = {}
+    neurons = {}
+    for index, port in enumerate(mm.PORTS):
+        for k in range(4):
+            records[100 + 4 * index + k] = (pick_mask(rng, env.model.regions[port], most=1), rng.randrange(4096))
+        neurons[index] = (100 + 4 * index, 4)
+    await env.load_tables(neurons, records)
+    env.plan(env.model.step, [0, 1, 2, 3, 4, 4, 2, 0])
+    await env.run_steps(1)
+    await finish(env)
+
+
+@cocotb.test()
+async def mesh_link_to_each_output(dut):
+    env = await start(dut)
+    rng = env.random
+    for link in env.live_links:
+        for output in SUBTREE[link.port]:
+            for _ in range(3):
+                mask = pick_mask(rng, env.model.regions[output])
+                link.send(mm.event_flit(rng.randrange(4096), 0, mask))
+        for _ in range(4):
+            link.send(mm.event_flit(rng.randrange(4096), 0, link_mask(rng, env.model, link.port)))
+    await finish(env)
+
+
+@cocotb.test()
+async def mesh_multicast_five(dut):
+    env = await start(dut, step=7)
+    rng = env.random
+    everywhere = mm.MASK_ALL
+    five = sum(pick_mask(rng, env.model.regions[port], most=2) for port in mm.PORTS)
+    await env.load_tables({5: (40, 3), 6: (43, 1)},
+                          {40: (everywhere, 0x111), 41: (five, 0x222), 42: (everywhere, 0x333), 43: (five, 0x444)})
+    env.plan(7, [5, 6, 5, 6, 6])
+
+    # neighbours multicast to their whole subtree
+    def events(link, step):
+        subtree = sum(env.model.regions[port] for port in SUBTREE[link.port])
+        return [mm.event_flit(0x500 + link.port, step, subtree) for _ in range(4)]
+
+    await env.run_steps(1, events)
+    await finish(env)
+
+
+# ============================================================================
+# Contention and round robin
+# ============================================================================
+@cocotb.test()
+async def mesh_contention(dut):
+    env = await start(dut, step=0x40)
+    rng = env.random
+    grants = {}
+
+    # Every source streams unicast flits to one output at a time, so every
+    # head that waits requests that output alone.
+    for output in mm.PORTS:
+        sources = [link for link in env.live_links if output in SUBTREE[link.port]]
+        region = env.model.regions[output]
+        step = env.model.step
+        await env.load_tables({0: (200, 200)},
+                              {200 + k: (pick_mask(rng, region, most=1), 0xE00 | k) for k in range(200)})
+        env.plan(step, [0])
+        events = {link.port: [mm.event_flit(link.port << 8 | k, step, pick_mask(rng, region, most=1))
+                              for k in range(60)] for link in sources}
+        start_cycle = env.cycle
+        await env.run_steps(1, lambda link, number: events.get(link.port, []))
+        grants[output] = [entry for entry in env.scoreboard.grants[output] if entry[0] >= start_cycle]
+        env.scoreboard.grants[output] = []
+
+    # Between two grants to one input, every other input that waited the
+    # whole time is granted once.
+    for output, sequence in grants.items():
+        last = {}
+        for position, (cycle, source, backlog) in enumerate(sequence):
+            if source in last:
+                between = sequence[last[source] + 1:position]
+                for other in backlog:
+                    if other in (source, LOCAL) or other not in sequence[last[source]][2]:
+                        continue
+                    if all(other in entry[2] for entry in between) and not any(entry[1] == other for entry in between):
+                        env.fail(f"output {PORT_NAMES[output]}: input {PORT_NAMES[source]} granted twice "
+                                 f"by cycle {cycle} while input {PORT_NAMES[other]} waited")
+            last[source] = position
+    await finish(env)
+
+
+# ============================================================================
+# Every position of an 8 by 8 mesh
+# ============================================================================
+async def random_position(env, x, y, steps=2):
+    rng = env.random
+    env.place(x, y)
+    await env.reset()
+    await env.wait_cycles(2)
+    await env.write_step(rng.randrange(1 << 16))
+    await env.write_ctrl(tile_en=True)
+    for link in env.links:
+        link.noise = link.edge
+    entries, records = random_tables(rng, env.model, range(16))
+    await env.load_tables(entries, records)
+    for k in range(steps):
+        env.plan((env.model.step + k) & mm.STEP_MASK, [rng.randrange(16) for _ in range(rng.randint(2, 10))])
+    await env.run_steps(steps, lambda link, step: link_events(rng, env, link, step, rng.randint(0, 6)))
+    await env.check_counters()
+    for link in env.links:
+        if link.edge:
+            env.check(not link.received, f"({x}, {y}): {len(link.received)} flits on the edge output {link.name}")
+        link.noise = False
+
+
+@cocotb.test()
+async def mesh_positions(dut):
+    env = MeshRouterEnv(dut, *CENTRE)
+    env.set_stalls(events=0.2, link_hold=0.2, link_gaps=0.1)
+    for x, y in POSITIONS:
+        await random_position(env, x, y)
+    env.finish()
+
+
+# ============================================================================
+# Barrier at one router
+# ============================================================================
+@cocotb.test()
+async def mesh_barrier_hold(dut):
+    env = await start(dut, step=0xFFFF)
+    rng = env.random
+    step = env.model.step
+    after = (step + 1) & mm.STEP_MASK
+    region = env.model.regions
+    await env.load_tables({1: (10, 2)}, {10: (pick_mask(rng, region[EAST] | region[NORTH]), 1),
+                                         11: (pick_mask(rng, region[LOCAL] | region[SOUTH]), 2)})
+    env.plan(step, [1, 1])
+    env.plan(after, [1])
+
+    # The north neighbour is late with marker(S), so the router can send
+    # marker(S) on the north, east and west outputs but must hold the inputs
+    # that have moved on.
+    north, east, south, west = (env.links[port] for port in LINKS)
+    north.send(*link_events(rng, env, north, step, 3), ("wait", 400), mm.marker_flit(step),
+               ("after_marker", step), *link_events(rng, env, north, after, 2), mm.marker_flit(after))
+    for link in (east, west, south):
+        link.send(*link_events(rng, env, link, step, 3), mm.marker_flit(step), ("after_marker", step),
+                  *link_events(rng, env, link, after, 4), mm.marker_flit(after))
+
+    await env.write_reg("STOP", regs.STOP_ENABLE | ((step + 2) & mm.STEP_MASK))
+    await env.write_ctrl(run=True, tile_en=True)
+    await env.wait_cycles(250)
+    status = await env.read_reg("STATUS")
+    seen = regs.status_field(status, regs.STATUS_SEEN_SHIFT)
+    sent = regs.status_field(status, regs.STATUS_SENT_SHIFT)
+    env.check(seen == regs.port_bits((EAST, SOUTH, WEST, LOCAL)), f"SEEN reads {seen:#04x} while north is late")
+    env.check(sent == regs.port_bits((NORTH, EAST, WEST)), f"SENT reads {sent:#04x} while north is late")
+    env.check(env.model.step == step, "step moved on before the late marker")
+    for link in (east, west):
+        env.check(link.next_marker == after, f"no marker(S) on output {link.name} while north is late")
+
+    await env.run_to_step((step + 2) & mm.STEP_MASK)
+    await finish(env)
+
+
+@cocotb.test()
+async def mesh_barrier_marker_full_output(dut):
+    env = await start(dut, step=0x10)
+    rng = env.random
+    step = env.model.step
+
+    # The east receiver stalls long, so its output runs out of credit with
+    # the marker waiting behind the events
+    east = env.links[EAST]
+    east.hold_probability = 1.0
+    east.hold_longest = 12
+    await env.load_tables({0: (0, 40)}, {k: (pick_mask(rng, env.model.regions[EAST], 1), k) for k in range(40)})
+    env.plan(step, [0])
+    await env.run_steps(2)
+    await finish(env)
+
+
+# ============================================================================
+# Record list wrapping at the table end
+# ============================================================================
+@cocotb.test()
+async def mesh_record_wrap(dut):
+    env = await start(dut, step=3)
+    rng = env.random
+    records = {}
+    for index in (4093, 4094, 4095, 0, 1, 2):
+        records[index] = (record_mask(rng, env.model, mm.MASK_ALL) or 1 << 35, rng.randrange(4096))
+    await env.load_tables({7: (4094, 4), 8: (4095, 2), 9: (4093, 6)}, records)
+    env.plan(3, [7, 8, 9, 7])
+    await env.run_steps(1)
+    await finish(env)
+
+
+# ============================================================================
+# Random tables and spikes over many steps
+# ============================================================================
+async def random_run(dut, steps, stalled, position=CENTRE, mesh=(8, 8)):
+    env = MeshRouterEnv(dut, *position, *mesh)
+    rng = env.random
+    await env.start(step=rng.choice((0xFFFA, rng.randrange(1 << 16))))
+    entries, records = random_tables(rng, env.model, range(48), max_count=12)
+    await env.load_tables(entries, records)
+    if stalled:
+        env.set_stalls(spikes=0.2, events=0.3, link_hold=0.25, link_gaps=0.2)
+        env.done_delay = (2, 40)
+    for k in range(steps):
+        beats = [rng.randrange(48) for _ in range(rng.randint(0, 24))]
+        env.plan((env.model.step + k) & mm.STEP_MASK, beats)
+    await env.run_steps(steps, lambda link, step: link_events(rng, env, link, step, rng.randint(0, 12)))
+    await finish(env)
+
+
+@cocotb.test()
+async def mesh_random_steps(dut):
+    await random_run(dut, steps=40, stalled=False)
+
+
+@cocotb.test()
+async def mesh_random_steps_stalled(dut):
+    await random_run(dut, steps=30, stalled=True)
+
+
+@cocotb.test()
+async def mesh_random_steps_corner(dut):
+    await random_run(dut, steps=20, stalled=True, position=(7, 0))
+
+
+# ============================================================================
+# Error cases
+# ============================================================================
+@cocotb.test()
+async def mesh_errors(dut):
+    env = await start(dut, step=0x20)
+    rng = env.random
+    model = env.model
+    west, north = env.links[WEST], env.links[NORTH]
+
+    # Flits from links: bits outside the subtree, and nothing inside it
+    west.send(mm.event_flit(1, 0x20, model.regions[EAST] | model.regions[WEST]))
+    north.send(mm.event_flit(2, 0x20, model.regions[NORTH] | model.regions[LOCAL]))
+    west.send(mm.event_flit(3, 0x20, pick_mask(rng, model.regions[WEST])))
+    north.send(mm.event_flit(4, 0x20, 0))
+    await env.drain()
+
+    # Marker of another step, taken by an input that is not holding
+    west.send(mm.marker_flit(0x25))
+    model.error("BARRIER_STEP")
+    model.count("CNT_DROPPED")
+    await env.drain()
+
+    # Spikes: zero count, empty record, wrong step, and outside a handshake
+    await env.load_tables({1: (50, 0), 2: (60, 2)}, {60: (0, 5), 61: (pick_mask(rng, model.regions[SOUTH]), 6)})
+    env.send_spikes([(2, 0x20), (1, 0x20)])
+    env.plan(0x20, [1, 2, (2, 0x21), (2, 0x1F)])
+    await env.run_steps(1)
+    await env.check_counters()
+
+    # W1C clears each flag alone
+    flags = model.error_flags
+    for bit in range(len(regs.ERRORS)):
+        await env.write_reg("ERROR", 1 << bit)
+        model.clear_errors(1 << bit)
+        value = await env.read_reg("ERROR")
+        env.check(value == model.error_flags, f"ERROR reads {value:#x} after clearing bit {bit} of {flags:#x}")
+
+    # A counter clears on a write of any value
+    for name in ("CNT_SPIKES", "CNT_ERR_SPIKE_STEP", "CNT_DROPPED"):
+        await env.write_reg(name, rng.getrandbits(32))
+        model.clear_counter(name)
+    await finish(env)
+
+
+@cocotb.test()
+async def mesh_tile_disabled_sinks(dut):
+    env = await start(dut)
+    rng = env.random
+    await env.write_ctrl(tile_en=False)
+    for link in env.live_links:
+        for _ in range(6):
+            link.send(mm.event_flit(rng.randrange(4096), 0, link_mask(rng, env.model, link.port, (LOCAL,))))
+    await env.drain()
+    await finish(env)
+
+
+# ============================================================================
+# Neighbour not live
+# ============================================================================
+@cocotb.test()
+async def mesh_neighbour_not_live(dut):
+    env = MeshRouterEnv(dut, *CENTRE)
+    rng = env.random
+    east = env.links[EAST]
+    east.enabled = False
+    await env.reset()
+    await env.wait_cycles(2)
+    await env.write_ctrl(tile_en=True)
+    env.links[WEST].send(*[mm.event_flit(k, 0, pick_mask(rng, env.model.regions[EAST])) for k in range(12)])
+    await env.wait_cycles(200)
+    status = await env.read_reg("STATUS")
+    live = regs.status_field(status, regs.STATUS_LIVE_SHIFT, 4)
+    env.check(live == regs.port_bits((NORTH, SOUTH, WEST)), f"STATUS.LIVE reads {live:#x} with east not live")
+    waiting = len(env.links[WEST].sent)
+    env.check(not east.received, f"{len(east.received)} flits sent to a neighbour that is not live")
+    env.check(waiting >= mm.LINK_DEPTH, f"only {waiting} flits taken from the west")
+    env.check(env.scoreboard.pending(EAST) == waiting,
+              f"{env.scoreboard.pending(EAST)} flits wait for east, {waiting} expected")
+
+    east.enabled = True
+    await finish(env)
+
+
+# ============================================================================
+# First cycle after reset on every port
+# ============================================================================
+@cocotb.test()
+async def mesh_first_cycle_after_reset(dut):
+    env = MeshRouterEnv(dut, *CENTRE)
+    rng = env.random
+    await env.reset()
+    await env.write_ctrl(tile_en=True)
+    spike = mm.spike_beat(3, 0)
+
+    # The neighbours keep running through the reset, so their live levels
+    # stay high, and they send as soon as they see the router live
+    for link in env.links:
+        link.live_in_reset = True
+        link.send(*[mm.event_flit(link.port << 8 | k, 0, link_mask(rng, env.model, link.port)) for k in range(10)])
+
+    # In the first cycle: a spike, the event ready, a step_done rise, and the
+    # access phase of an APB read whose setup phase fell in reset
+    def first_cycle():
+        dut.s_axis_spk_tvalid.value = 1
+        dut.s_axis_spk_tdata.value = spike
+        dut.m_axis_evt_tready.value = 1
+        dut.step_done.value = 1
+        env.step_done = 1
+        dut.s_apb_penable.value = 1
+
+    await FallingEdge(dut.clk)
+    dut.s_apb_psel.value = 1
+    dut.s_apb_penable.value = 0
+    dut.s_apb_pwrite.value = 0
+    dut.s_apb_paddr.value = regs.CONFIG
+    await env.reset(first_cycle=first_cycle)
+
+    await RisingEdge(dut.clk)
+    env.check(level(dut.s_apb_pready) == 0, f"PREADY is {dut.s_apb_pready.value} in the first cycle after reset")
+    await RisingEdge(dut.clk)
+    ready, error, data = level(dut.s_apb_pready), level(dut.s_apb_pslverr), level(dut.s_apb_prdata)
+    env.check(ready == 1 and error == 1 and data == 0,
+              f"access phase in the first cycle: PREADY {ready}, PSLVERR {error}, PRDATA {data}, expected 1, 1, 0")
+    dut.s_apb_psel.value = 0
+    dut.s_apb_penable.value = 0
+    env.step_done = 0
+
+    # The spike waits for its ready and is then dropped outside a step
+    for _ in range(20):
+        if level(dut.s_axis_spk_tready):
+            break
+        await RisingEdge(dut.clk)
+    dut.s_axis_spk_tvalid.value = 0
+    env.check(env.spike_log and env.spike_log[0][0] > env.release_cycle, f"spikes taken: {env.spike_log}")
+    env.model.error("STEP_PROTOCOL")
+    await env.drain()
+    first = min(cycle for link in env.links for cycle, _ in link.sent)
+    env.check(first == env.release_cycle + 3, f"first flit from a neighbour in cycle {first - env.release_cycle}")
+    await env.check_counters()
+
+    # An APB setup phase in the first cycle after reset is seen
+    await env.reset()
+    dut.s_apb_psel.value = 1
+    dut.s_apb_penable.value = 0
+    dut.s_apb_pwrite.value = 0
+    dut.s_apb_paddr.value = regs.CONFIG
+    await RisingEdge(dut.clk)
+    dut.s_apb_penable.value = 1
+    await RisingEdge(dut.clk)
+    ready, error, data = level(dut.s_apb_pready), level(dut.s_apb_pslverr), level(dut.s_apb_prdata)
+    expected = regs.config_value(*CENTRE, 8, 8)
+    env.check(ready == 1 and error == 0 and data == expected,
+              f"setup in the first cycle: PREADY {ready}, PSLVERR {error}, PRDATA {data}, expected 1, 0, {expected:#x}")
+    dut.s_apb_psel.value = 0
+    dut.s_apb_penable.value = 0
+    for link in env.links:
+        link.live_in_reset = False
+    await env.wait_cycles(4)
+    await finish(env)
+
+
+# ============================================================================
+# 1 by 4 mesh
+# ============================================================================
+@cocotb.test()
+async def line_positions(dut):
+    env = MeshRouterEnv(dut, 0, 0, *LINE)
+    env.set_stalls(events=0.2, link_hold=0.2, link_gaps=0.1)
+    for y in range(LINE[1]):
+        await random_position(env, 0, y, steps=3)
+        config = await env.read_reg("CONFIG")
+        expected = regs.config_value(0, y, *LINE)
+        env.check(config == expected, f"(0, {y}): CONFIG reads {config:#x}, expected {expected:#x}")
+    env.finish()
+
+
+@cocotb.test()
+async def line_random_steps(dut):
+    await random_run(dut, steps=20, stalled=True, position=(0, 1), mesh=LINE)
+
+
+# ============================================================================
+# Cover points
+# ============================================================================
+@cocotb.test()
+async def mesh_cover_report(dut):
+    missing = cover_report(dut._log)
+    assert not missing, f"{len(missing)} bins never hit: {', '.join(missing)}"
