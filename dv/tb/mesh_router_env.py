@@ -18,7 +18,7 @@ from dv.model.pb_mesh_model import LINKS, LOCAL, PORT_NAMES, PORTS, Flit, Router
 from dv.tb import mesh_regs as regs
 
 CLOCK_NS = 2.5
-RESET_CYCLES = 6
+RESET_LONGEST_CYCLES = 6
 FLIT_ALL = (1 << mm.FLIT_WIDTH) - 1
 DRAIN_LIMIT_CYCLES = 20000
 STEP_LIMIT_CYCLES = 40000
@@ -512,7 +512,7 @@ class MeshRouterEnv:
     # ========================================================================
     # Reset
     # ========================================================================
-    async def reset(self, cycles=RESET_CYCLES, first_cycle=None):
+    async def reset(self, cycles=None, first_cycle=None):
         """Assert rst_n between clock edges and release it at a falling edge.
 
         first_cycle is called at the release, to drive the first cycle after
@@ -530,7 +530,7 @@ class MeshRouterEnv:
         self.step_done = 0
         for link in self.links:
             link.reset()
-        for _ in range(cycles):
+        for _ in range(cycles or self.random.randint(mm.MIN_RESET_CYCLES, RESET_LONGEST_CYCLES)):
             await RisingEdge(self.dut.clk)
         await FallingEdge(self.dut.clk)
         self.dut.rst_n.value = 1

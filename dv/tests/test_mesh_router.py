@@ -197,6 +197,7 @@ async def mesh_contention(dut):
 
     # Between two grants to one input, every other input that waited the
     # whole time is granted once.
+    checked = 0
     for output, sequence in grants.items():
         last = {}
         for position, (cycle, source, backlog) in enumerate(sequence):
@@ -205,10 +206,15 @@ async def mesh_contention(dut):
                 for other in backlog:
                     if other in (source, LOCAL) or other not in sequence[last[source]][2]:
                         continue
-                    if all(other in entry[2] for entry in between) and not any(entry[1] == other for entry in between):
+                    if not all(other in entry[2] for entry in between):
+                        continue
+                    checked += 1
+                    if not any(entry[1] == other for entry in between):
                         env.fail(f"output {PORT_NAMES[output]}: input {PORT_NAMES[source]} granted twice "
                                  f"by cycle {cycle} while input {PORT_NAMES[other]} waited")
             last[source] = position
+    env.log.info("round robin checked on %d pairs of grants", checked)
+    env.check(checked > 500, f"round robin checked on only {checked} pairs of grants")
     await finish(env)
 
 
@@ -282,6 +288,15 @@ async def mesh_barrier_hold(dut):
     for link in (east, west):
         env.check(link.next_marker == after, f"no marker(S) on output {link.name} while north is late")
 
+    # The east and west neighbours have moved on, and their flits of step
+    # S + 1 and marker(S + 1) wait behind the hold
+    for link in (east, west):
+        moved_on = [flit for _, flit in link.sent if flit.step == after]
+        env.check(len(moved_on) == 5, f"{link.name} sent {len(moved_on)} flits of step S + 1 before the hold ended")
+        held = sum(1 for output in mm.PORTS for copy in env.scoreboard.expected[(link.port, output)]
+                   if copy.flit.step == after)
+        env.check(held > 0, f"no flit of step S + 1 from {link.name} waits behind the hold")
+
     await env.run_to_step((step + 2) & mm.STEP_MASK)
     await finish(env)
 
@@ -328,6 +343,12 @@ async def random_run(dut, steps, stalled, position=CENTRE, mesh=(8, 8)):
     await env.start(step=rng.choice((0xFFFA, rng.randrange(1 << 16))))
     entries, records = random_tables(rng, env.model, range(48), max_count=12)
     await env.load_tables(entries, records)
+    for neuron in rng.sample(sorted(entries), 8):
+        value = await regs.read_neuron(env.apb, neuron)
+        env.check(value == entries[neuron], f"NEURON[{neuron}] reads {value}, written {entries[neuron]}")
+    for index in rng.sample(sorted(records), 8):
+        value = await regs.read_record(env.apb, index)
+        env.check(value == records[index], f"RECORD[{index}] reads {value}, written {records[index]}")
     if stalled:
         env.set_stalls(spikes=0.2, events=0.3, link_hold=0.25, link_gaps=0.2)
         env.done_delay = (2, 40)
