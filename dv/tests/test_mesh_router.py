@@ -351,7 +351,7 @@ async def random_run(dut, steps, stalled, position=CENTRE, mesh=(8, 8)):
         env.check(value == records[index], f"RECORD[{index}] reads {value}, written {records[index]}")
     if stalled:
         env.set_stalls(spikes=0.2, events=0.3, link_hold=0.25, link_gaps=0.2)
-        env.done_delay = (2, 40)
+        env.done_delay = (0, 40)
     for k in range(steps):
         beats = [rng.randrange(48) for _ in range(rng.randint(0, 24))]
         env.plan((env.model.step + k) & mm.STEP_MASK, beats)
@@ -428,6 +428,67 @@ async def mesh_tile_disabled_sinks(dut):
         for _ in range(6):
             link.send(mm.event_flit(rng.randrange(4096), 0, link_mask(rng, env.model, link.port, (LOCAL,))))
     await env.drain()
+    await finish(env)
+
+
+@cocotb.test()
+async def mesh_tile_disabled_steps(dut):
+    env = await start(dut, step=0x7FFE)
+    rng = env.random
+    await env.write_ctrl(tile_en=False)
+    entries, records = random_tables(rng, env.model, range(8))
+    await env.load_tables(entries, records)
+
+    # With TILE_EN clear the steps run without a handshake, every spike
+    # breaks the step check and the events for the tile are sunk
+    env.send_spikes([(rng.randrange(8), env.model.step) for _ in range(5)])
+    await env.run_steps(6, lambda link, step: link_events(rng, env, link, step, rng.randint(0, 8)))
+    env.check(env.steps_started == 0, "step_req rose with TILE_EN clear")
+    await finish(env)
+
+
+@cocotb.test()
+async def mesh_spike_window_edges(dut):
+    env = await start(dut, step=0x300)
+    rng = env.random
+    entries, records = random_tables(rng, env.model, range(8))
+    for neuron in range(8):
+        entries[neuron] = (entries[neuron][0], max(1, entries[neuron][1]))
+    records = {index: (mask or env.model.regions[LOCAL], axon) for index, (mask, axon) in records.items()}
+    for neuron, (base, count) in entries.items():
+        for offset in range(count):
+            records.setdefault((base + offset) % mm.NUM_RECORDS, (env.model.regions[LOCAL], offset))
+    await env.load_tables(entries, records)
+    env.tile_active = False
+
+    # Spikes before the step starts, while it is open, as step_done rises
+    # and after it, each taken or dropped by the window of its own cycle
+    for round_index in range(4):
+        step = env.model.step
+        for link in env.live_links:
+            link.send_steps({step: link_events(rng, env, link, step, 3)})
+        env.send_spikes([(rng.randrange(8), step) for _ in range(3)])
+        await env.wait_cycles(8)
+        await env.write_reg("STOP", regs.STOP_ENABLE | ((step + 1) & mm.STEP_MASK))
+        await env.write_ctrl(run=True, tile_en=True)
+        while not env.step_req:
+            await RisingEdge(dut.clk)
+        env.send_spikes([(rng.randrange(8), step) for _ in range(60)])
+        await env.wait_cycles(rng.randint(5, 40))
+        env.step_done = 1
+        env.step_done_count += 1
+        while env.step_req:
+            await RisingEdge(dut.clk)
+        await env.wait_cycles(rng.randint(0, 4))
+        env.step_done = 0
+        await env.spikes.wait()
+        await env.run_to_step((step + 1) & mm.STEP_MASK)
+        await env.write_ctrl(run=False, tile_en=True)
+        await env.drain()
+
+    taken = sum(1 for _, _, _, open_window in env.spike_log if open_window)
+    env.log.info("%d of %d spikes taken in an open window", taken, len(env.spike_log))
+    env.check(0 < taken < len(env.spike_log), "the window edges were never met")
     await finish(env)
 
 
