@@ -305,6 +305,7 @@ class RouterModel:
         self.step = step & STEP_MASK
         self.tile_en = False
         self.counters = Counter({name: 0 for name in COUNTERS})
+        self.markers = Counter({port: 0 for port in LINKS})
         self.error_flags = 0
 
     # ------------------------------------------------------------------------
@@ -397,6 +398,8 @@ class RouterModel:
     def complete_barrier(self):
         """Markers sent on every live link output and S moved on."""
         self.count("CNT_MARKERS", len(self.live_links))
+        for port in self.live_links:
+            self.markers[port] += 1
         self.count("CNT_BARRIERS")
         self.step = (self.step + 1) & STEP_MASK
 

@@ -231,6 +231,7 @@ def test_barrier_counts_markers_on_live_links():
     for router in (corner, edge, centre):
         router.complete_barrier()
     assert [router.counters["CNT_MARKERS"] for router in (corner, edge, centre)] == [2, 3, 4]
+    assert corner.markers == Counter({NORTH: 1, EAST: 1, SOUTH: 0, WEST: 0})
     assert centre.counters["CNT_BARRIERS"] == 1 and centre.step == 1
     wrap = RouterModel(0, 0, step=0xFFFF)
     wrap.complete_barrier()
