@@ -1,0 +1,114 @@
+// ============================================================================
+// pb_mesh_output.sv : link output register and credit counter
+// ============================================================================
+
+module pb_mesh_output
+  import pb_mesh_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Switch
+    input  logic          switch_output_edge,
+    input  logic          switch_output_valid,
+    input  pb_mesh_flit_t switch_output_flit,
+    output logic          output_switch_ready,
+
+    // Link
+    output logic          link_tx_valid,
+    output pb_mesh_flit_t link_tx_flit,
+    input  logic          link_tx_credit,
+    input  logic          link_live_in,
+    output logic          link_live_out,
+
+    // Registers
+    input  logic regs_ctrl_flush,
+    output logic output_regs_flit,
+    output logic output_regs_marker,
+    output logic output_regs_live,
+    output logic output_idle
+);
+
+  // ==========================================================================
+  // Declarations
+  // ==========================================================================
+  logic                         live_out_q;
+  logic                         live_q;
+  logic                         credit_q;
+  logic          [CREDIT_W-1:0] credit_count_q;
+  logic          [CREDIT_W-1:0] credit_count_next;
+  logic                         credit_count_en;
+  logic                         valid_q;
+  pb_mesh_flit_t                flit_q;
+  logic                         send;
+
+  // ==========================================================================
+  // Live levels and credit input
+  // ==========================================================================
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_out_q <= 1'b0;
+      live_q     <= 1'b0;
+      credit_q   <= 1'b0;
+    end else begin
+      live_out_q <= 1'b1;
+      live_q     <= link_live_in;
+      credit_q   <= link_tx_credit;
+    end
+  end
+
+  assign link_live_out    = live_out_q;
+  assign output_regs_live = live_q;
+
+  // ==========================================================================
+  // Credit counter
+  // ==========================================================================
+  // Held full while the receiver is not live, so credits in flight from
+  // before its reset are ignored.
+  assign send = switch_output_valid;
+
+  always_comb begin
+    credit_count_next = credit_count_q;
+    if (!live_q) begin
+      credit_count_next = CREDIT_W'(LINK_DEPTH);
+    end else begin
+      if (send && !credit_q) credit_count_next = credit_count_q - 1'b1;
+      if (credit_q && !send) credit_count_next = credit_count_q + 1'b1;
+    end
+  end
+
+  assign credit_count_en = !live_q || (send != credit_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) credit_count_q <= CREDIT_W'(LINK_DEPTH);
+    else if (credit_count_en) credit_count_q <= credit_count_next;
+  end
+
+  assign output_switch_ready = credit_count_q != '0 && live_q && !switch_output_edge
+                             && !regs_ctrl_flush;
+
+  // ==========================================================================
+  // Output register
+  // ==========================================================================
+  // One cycle per grant, and nothing goes out to a receiver that is not live
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) valid_q <= 1'b0;
+    else valid_q <= send && live_q;
+  end
+
+  always_ff @(posedge clk) begin
+    if (send) flit_q <= switch_output_flit;
+  end
+
+  assign link_tx_valid = valid_q;
+  assign link_tx_flit = flit_q;
+
+  // ==========================================================================
+  // Status
+  // ==========================================================================
+  assign output_regs_flit = valid_q && flit_q.kind == FLIT_EVENT;
+  assign output_regs_marker = valid_q && flit_q.kind == FLIT_MARKER;
+  assign output_idle = !valid_q
+                     && (credit_count_q == CREDIT_W'(LINK_DEPTH) || !live_q || switch_output_edge);
+
+endmodule
