@@ -1,0 +1,3 @@
+dv/mesh/tb_mesh_link_chk.sv
+dv/mesh/tb_mesh_tile.sv
+dv/mesh/tb_mesh_grid.sv
