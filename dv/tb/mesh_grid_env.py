@@ -37,6 +37,9 @@ EVENT_LOG_DEPTH = 32768
 STEP_LOG_DEPTH = 2048
 MASK32 = 0xFFFFFFFF
 
+# Tile model states
+TILE_IDLE, TILE_PHASE, TILE_SEND, TILE_DONE = range(4)
+
 
 @dataclass
 class Event:
@@ -47,6 +50,14 @@ class Event:
     @property
     def source(self):
         return self.axon >> SOURCE_SHIFT
+
+
+@dataclass
+class StepRun:
+    plan: list
+    start_step: int
+    end_step: int
+    marks: list
 
 
 @dataclass
@@ -441,10 +452,14 @@ class MeshGridEnv:
     # ========================================================================
     # Steps
     # ========================================================================
-    async def run_steps(self, plan, stop=True, limit=STEP_LIMIT_CYCLES):
+    async def run_steps(self, plan, limit=STEP_LIMIT_CYCLES):
         """Run one step per entry of plan, a list of {tile: [neuron, ...]},
         from the current S, and hold the mesh in front of the next step.
         Returns the model's StepResults."""
+        return await self.end_steps(await self.begin_steps(plan), limit)
+
+    async def begin_steps(self, plan):
+        """Queue the spikes of plan, move STOP behind it and set RUN."""
         start_step = self.model.step
         for offset, spikes in enumerate(plan):
             step = (start_step + offset) & mm.STEP_MASK
@@ -456,11 +471,59 @@ class MeshGridEnv:
 
         # With RUN still set, the first STOP write lets steps start
         marks = [self.steps_done(tile) for tile in range(self.tiles)]
-        if stop:
-            await self.write_stop(end_step)
+        await self.write_stop(end_step)
         await self.set_ctrl(run=True)
-        await self.wait_stopped(end_step, marks, len(plan), limit)
-        return [self.model.run_step(spikes) for spikes in plan]
+        return StepRun(plan, start_step, end_step, marks)
+
+    async def end_steps(self, run, limit=STEP_LIMIT_CYCLES):
+        """Wait for the steps of run and play them on the model."""
+        await self.wait_stopped(run.end_step, run.marks, len(run.plan), limit)
+        return [self.model.run_step(spikes) for spikes in run.plan]
+
+    def tile_state(self, tile):
+        return int(self.tile_models[tile].state.value)
+
+    async def wait_tile_state(self, states, limit=STEP_LIMIT_CYCLES, tiles=None):
+        """Wait until some tile model is in one of states. Returns the tile."""
+        start = self.cycle
+        while True:
+            for tile in self.tiles_of(tiles):
+                if self.tile_state(tile) in states:
+                    return tile
+            if self.cycle - start > limit:
+                raise AssertionError(f"no tile reached state {states} within {limit} cycles")
+            await RisingEdge(self.dut.clk)
+
+    async def wait_quiet(self, cycles=300, limit=STEP_LIMIT_CYCLES):
+        """Wait until the tile logs have not moved for cycles cycles."""
+        last = self.progress()
+        still = self.cycle
+        start = self.cycle
+        while self.cycle - still < cycles:
+            await self.cycles(POLL_CYCLES)
+            now = self.progress()
+            if now != last:
+                last, still = now, self.cycle
+            if self.cycle - start > limit:
+                raise AssertionError(f"mesh still moving after {limit} cycles")
+
+    async def check_held(self, cycles=400, note=""):
+        """Nothing starts for cycles cycles: no step_req, no handshake and
+        no tile activity, and the routers' steps differ by at most one."""
+        before = self.progress()
+        states = [self.tile_state(tile) for tile in range(self.tiles)]
+        await self.cycles(cycles)
+        self.check(self.progress() == before, f"{note}: tiles moved while the mesh should hold")
+        self.check(all(state == TILE_IDLE for state in states), f"{note}: tile states {states} while holding")
+        steps = []
+        for tile in range(self.tiles):
+            status = await self.status(tile)
+            steps.append(await self.read(tile, "STEP"))
+            self.check(not status & (regs.STATUS_STEP_REQ | regs.STATUS_BUSY),
+                       f"{note}: tile {tile} STATUS {status:#x} shows a handshake while holding")
+        spread = {(step - min(steps)) & mm.STEP_MASK for step in steps}
+        self.check(spread <= {0, 1}, f"{note}: router steps {[hex(step) for step in steps]} differ by more than one")
+        return steps
 
     def progress(self):
         """Anything that moves while the mesh works."""
@@ -547,6 +610,31 @@ class MeshGridEnv:
                         first = next((i for i, pair in enumerate(zip(order, model)) if pair[0] != pair[1]), None)
                         self.fail(f"tile {tile} step {step:#x}: events from tile {source} out of order at "
                                   f"position {first}: {order[first:first + 4]}, model {model[first:first + 4]}")
+
+    def check_events_partial(self, results, since=None, until=None):
+        """Events delivered while traffic was thrown away: at each tile, a
+        sub-multiset of the model's events of each step, and from each
+        source a subsequence of the model's order."""
+        self.collect()
+        steps = {result.step: result for result in results}
+        for tile in range(self.tiles):
+            start = since[0][tile] if since else 0
+            end = until[0][tile] if until else len(self.events[tile])
+            seen = defaultdict(list)
+            for event in self.events[tile][start:end]:
+                if event.tag not in steps:
+                    self.fail(f"tile {tile}: event axon {event.axon:#x} tagged {event.tag:#x} belongs to no step")
+                    continue
+                seen[event.tag].append(event)
+            for step, events in seen.items():
+                result = steps[step]
+                extra = Counter((event.axon, event.tag) for event in events) - result.events.get(tile, Counter())
+                self.check(not extra, f"tile {tile} step {step:#x}: events beyond the model {sorted(extra)[:6]}")
+                for source in range(self.tiles):
+                    order = iter(axon for axon, _ in result.order.get((source, tile), []))
+                    kept = [event.axon for event in events if event.source == source]
+                    self.check(all(axon in order for axon in kept),
+                               f"tile {tile} step {step:#x}: events from tile {source} out of the model's order")
 
     def check_spikes_sent(self, since=None):
         """Every tile sent the spikes planned for each step it ran, inside a
