@@ -1,0 +1,242 @@
+# ============================================================================
+# test_mesh_modes.py : RUN, STOP, TILE_EN and FLUSH in a running mesh
+# ============================================================================
+
+import copy
+
+import cocotb
+
+import dv.tb.mesh_regs as regs
+from dv.tb.mesh_grid_env import TILE_DONE, TILE_PHASE, TILE_SEND, MeshGridEnv, TrafficPlan
+
+BROADCAST_HEAVY = {"unicast": 1, "multicast": 2, "broadcast": 3}
+
+
+async def check_run(env, results, since, links):
+    env.check_events(results, since)
+    env.check_barrier_order(since)
+    env.check_spikes_sent(since)
+    env.check_link_flits(links, results)
+    env.check_contract_clean()
+    await env.check_counters()
+
+
+async def started(env, plan_kinds=None, neurons=32):
+    env_plan = TrafficPlan(env, neurons=neurons, longest=4, kinds=plan_kinds)
+    await env_plan.load()
+    return env_plan
+
+
+# ============================================================================
+# RUN
+# ============================================================================
+@cocotb.test()
+async def modes_run_pause(dut):
+    """RUN cleared in every router during a step and again while a barrier
+    is in flight. The steps under way finish, nothing starts while RUN is
+    clear, and once RUN is set again the run matches the model."""
+    env = MeshGridEnv(dut)
+    await env.start(step=0x0100)
+    plan = await started(env)
+    env.random_stalls(spike=(20, 160), event=(20, 160), phase=(5, 60))
+    since = env.mark()
+    links = env.link_events()
+    run = await env.begin_steps(plan.spikes(10, most=12, quiet=0.0))
+
+    await env.cycles(env.random.randint(100, 400))
+    await env.wait_tile_state({TILE_PHASE, TILE_SEND})
+    await env.set_ctrl(run=False)
+    await env.wait_quiet()
+    await env.check_held(note="RUN clear during a step")
+    await env.set_ctrl(run=True)
+
+    await env.wait_tile_state({TILE_DONE})
+    await env.set_ctrl(run=False)
+    await env.wait_quiet()
+    await env.check_held(note="RUN clear during a barrier")
+    await env.set_ctrl(run=True)
+
+    results = await env.end_steps(run)
+    await check_run(env, results, since, links)
+    env.finish()
+
+
+# ============================================================================
+# STOP
+# ============================================================================
+@cocotb.test()
+async def modes_stop_hold(dut):
+    """The mesh stops in front of STOP.STEP with RUN set, holds there, and
+    moves on when STOP is written further."""
+    env = MeshGridEnv(dut)
+    await env.start(step=0xFFFD)
+    plan = await started(env)
+    env.random_stalls()
+    since = env.mark()
+    links = env.link_events()
+    results = []
+    for steps in (3, 1, 5):
+        results += await env.run_steps(plan.spikes(steps))
+        held = await env.check_held(note=f"STOP at {env.model.step:#x}")
+        env.check(all(step == env.model.step for step in held),
+                  f"router steps {[hex(step) for step in held]}, STOP at {env.model.step:#x}")
+        for tile in range(env.tiles):
+            status = await env.status(tile)
+            env.check(status & regs.STATUS_ARMED, f"tile {tile}: STATUS {status:#x} not armed at the stop")
+    await check_run(env, results, since, links)
+    env.finish()
+
+
+# ============================================================================
+# TILE_EN
+# ============================================================================
+@cocotb.test()
+async def modes_tile_disable(dut):
+    """TILE_EN cleared at one tile while the mesh is idle: its router steps
+    without a handshake and sinks its events. Set again with the tile's step
+    written, the tile takes part once more."""
+    env = MeshGridEnv(dut)
+    await env.start()
+    plan = await started(env, BROADCAST_HEAVY)
+    env.random_stalls()
+    tile = env.random.randrange(env.tiles)
+    others = [other for other in range(env.tiles) if other != tile]
+    since = env.mark()
+    links = env.link_events()
+
+    results = await env.run_steps(plan.spikes(3))
+    await env.set_ctrl(run=False)
+    await env.set_ctrl([tile], tile_en=False)
+    steps_before = env.steps_done(tile)
+    env.collect()
+    events_before = len(env.events[tile])
+    results += await env.run_steps(plan.spikes(4, tiles=others))
+    env.collect()
+    env.check(env.steps_done(tile) == steps_before, f"tile {tile} ran steps with TILE_EN clear")
+    env.check(len(env.events[tile]) == events_before, f"tile {tile} took events with TILE_EN clear")
+    env.check(sum(result.sunk[tile] for result in results) > 0, "no event was sunk")
+
+    await env.set_ctrl(run=False)
+    await env.set_ctrl([tile], tile_en=True)
+    await env.load_tile_step(env.model.step, [tile])
+    results += await env.run_steps(plan.spikes(3))
+    await check_run(env, results, since, links)
+    env.finish()
+
+
+@cocotb.test()
+async def modes_unused_tile(dut):
+    """A tile that never takes part holds its event tready low while
+    broadcast records reach it. The mesh keeps running and the tile's events
+    are sunk and counted."""
+    env = MeshGridEnv(dut)
+    unused = env.tile_of(env.mesh_x - 1, 0)
+    others = [tile for tile in range(env.tiles) if tile != unused]
+    await env.start(tile_en=False)
+    await env.set_ctrl(others, tile_en=True)
+    env.set_tiles([unused], event_block=True)
+    plan = await started(env, BROADCAST_HEAVY)
+    env.random_stalls(others)
+    since = env.mark()
+    links = env.link_events()
+    results = await env.run_steps(plan.spikes(8, tiles=others))
+    sunk = sum(result.sunk[unused] for result in results)
+    env.log.info("%d events sunk at tile %d", sunk, unused)
+    env.check(sunk > 0, "no event was sunk")
+    env.check(env.steps_done(unused) == 0, "the unused tile saw step_req")
+    await check_run(env, results, since, links)
+    env.finish()
+
+
+@cocotb.test()
+async def modes_tile_en_refused(dut):
+    """CTRL writes that change TILE_EN while RUN or BUSY is set are refused
+    whole, and so is a STEP write during a step. The step completes and
+    every event is delivered."""
+    env = MeshGridEnv(dut)
+    await env.start()
+    plan = await started(env)
+    env.random_stalls()
+    tile = env.random.randrange(env.tiles)
+    env.set_tiles([tile], spike_stall=250)
+    since = env.mark()
+    links = env.link_events()
+    spikes = plan.spikes(4, quiet=0.0)
+    spikes[0][tile] = list(range(0, plan.neurons, 4))
+    run = await env.begin_steps(spikes)
+
+    # RUN set
+    await env.wait_tile_state({TILE_SEND}, tiles=[tile])
+    ctrl = env.ctrl[tile]
+    await env.write(tile, "CTRL", ctrl ^ regs.CTRL_TILE_EN, error=True)
+    await env.write(tile, "CTRL", (ctrl ^ regs.CTRL_TILE_EN) & ~regs.CTRL_RUN, error=True)
+    await env.write(tile, "STEP", 0x4321, error=True)
+    await env.write(tile, "CTRL", ctrl)
+    env.check(await env.read(tile, "CTRL") == ctrl, f"tile {tile}: CTRL changed by a refused write")
+
+    # RUN clear, BUSY set
+    await env.set_ctrl([tile], run=False)
+    status = await env.status(tile)
+    env.check(status & regs.STATUS_BUSY, f"tile {tile}: STATUS {status:#x} not busy in mid-step")
+    await env.write(tile, "CTRL", env.ctrl[tile] ^ regs.CTRL_TILE_EN, error=True)
+    await env.write(tile, "STEP", 0x4321, error=True)
+    env.check(env.tile_state(tile) == TILE_SEND, f"tile {tile}: step ended before the writes")
+    await env.set_ctrl([tile], run=True)
+    env.set_tiles([tile], spike_stall=0)
+    results = await env.end_steps(run)
+
+    # From idle, one write may change TILE_EN and set RUN
+    await env.set_ctrl(run=False)
+    await env.write_ctrl(tile, ctrl & ~regs.CTRL_TILE_EN & ~regs.CTRL_RUN)
+    await env.write_ctrl(tile, ctrl | regs.CTRL_TILE_EN | regs.CTRL_RUN)
+    env.check(await env.read(tile, "CTRL") == env.ctrl[tile], f"tile {tile}: CTRL not written")
+    results += await env.run_steps(plan.spikes(2))
+    await check_run(env, results, since, links)
+    env.finish()
+
+
+# ============================================================================
+# FLUSH and recovery
+# ============================================================================
+@cocotb.test()
+async def modes_flush_recovery(dut):
+    """The recovery procedure with traffic in flight. What was delivered
+    before the flush is a part of the model's events in the model's order,
+    nothing reaches a tile under FLUSH, and the mesh then runs as the model
+    says from the new step."""
+    env = MeshGridEnv(dut)
+    await env.start()
+    plan = await started(env, BROADCAST_HEAVY)
+    env.random_stalls(spike=(0, 60), event=(120, 230), phase=(0, 20))
+    since = env.mark()
+    expected_model = copy.deepcopy(env.model)
+    spikes = plan.spikes(12, most=16, quiet=0.0)
+    await env.begin_steps(spikes)
+    expected = [expected_model.run_step(step_spikes) for step_spikes in spikes]
+
+    await env.cycles(env.random.randint(600, 1500))
+    await env.set_ctrl(run=False)
+    await env.wait_status(regs.STATUS_BUSY, False)
+    await env.wait_for(lambda: all(env.tile_state(tile) == 0 for tile in range(env.tiles)), 20000, "tiles idle")
+    flushed = []
+    for tile in range(env.tiles):
+        await env.set_ctrl([tile], flush=True)
+        flushed.append(env.cycle)
+    await env.wait_status(regs.STATUS_EMPTY, True)
+    env.collect()
+    for tile in range(env.tiles):
+        late = [event for event in env.events[tile][since[0][tile]:] if event.cycle > flushed[tile] + 2]
+        env.check(not late, f"tile {tile}: {len(late)} events after FLUSH, first in cycle "
+                            f"{late[0].cycle if late else 0}, FLUSH set in cycle {flushed[tile]}")
+    env.check_events_partial(expected, since)
+    await env.set_ctrl(flush=False)
+    step = env.random.randrange(1 << 16)
+    await env.write_step(step)
+    await env.load_tile_step(step)
+    await env.clear_counters()
+
+    since = env.mark()
+    links = env.link_events()
+    results = await env.run_steps(plan.spikes(5))
+    await check_run(env, results, since, links)
+    env.finish()
