@@ -106,11 +106,12 @@ def describe(flit):
 # Scoreboard
 # ============================================================================
 class Copy:
-    __slots__ = ("flit", "group")
+    __slots__ = ("flit", "group", "optional")
 
     def __init__(self, flit, group):
         self.flit = flit
         self.group = group
+        self.optional = False
 
 
 class Group:
@@ -129,6 +130,7 @@ class Scoreboard:
     def __init__(self):
         self.expected = {(source, output): deque() for source in PORTS for output in PORTS}
         self.grants = {output: [] for output in PORTS}
+        self.lost = 0
 
     def clear(self):
         for queue in self.expected.values():
@@ -142,18 +144,47 @@ class Scoreboard:
         if len(copies) == len(PORTS):
             cover("multicast_five_outputs")
 
+    @staticmethod
+    def same(expected, flit, output):
+        if expected.step != flit.step or expected.axon != flit.axon:
+            return False
+        return output == LOCAL or expected.mask == flit.mask
+
+    def lose(self, port):
+        """A neighbour reset: what came from it, and what was granted to it,
+        may be lost."""
+        for output in PORTS:
+            for copy in self.expected[(port, output)]:
+                copy.optional = True
+        for source in PORTS:
+            for copy in list(self.expected[(source, port)])[:2]:
+                copy.optional = True
+
+    def discard_optional(self):
+        for queue in self.expected.values():
+            kept = [copy for copy in queue if not copy.optional]
+            self.lost += len(queue) - len(kept)
+            queue.clear()
+            queue.extend(kept)
+
     def take(self, output, flit, cycle):
-        """Source input of a copy seen on output, or None."""
+        """Source input of a copy seen on output, or None. Copies that may be
+        lost are passed over."""
         waiting = [source for source in PORTS if self.expected[(source, output)]]
         for source in waiting:
-            head = self.expected[(source, output)][0]
-            if head.flit.step != flit.step or head.flit.axon != flit.axon:
+            queue = self.expected[(source, output)]
+            position = 0
+            while position < len(queue) and queue[position].optional and not self.same(queue[position].flit, flit, output):
+                position += 1
+            if position == len(queue) or not self.same(queue[position].flit, flit, output):
                 continue
-            if output != LOCAL and head.flit.mask != flit.mask:
-                continue
+            head = queue[position]
             backlog = {other for other in waiting if len(self.expected[(other, output)]) >= 3}
             self.grants[output].append((cycle, source, backlog))
-            self.expected[(source, output)].popleft()
+            for _ in range(position):
+                queue.popleft()
+                self.lost += 1
+            queue.popleft()
             if len(waiting) > 1:
                 cover(f"contention_{PORT_NAMES[output]}")
             if output != LOCAL:
@@ -168,14 +199,15 @@ class Scoreboard:
                 if self.expected[(source, output)]}
 
     def pending(self, output=None):
-        return sum(len(queue) for (_, out), queue in self.expected.items() if output is None or out == output)
+        return sum(1 for (_, out), queue in self.expected.items() if output is None or out == output
+                   for copy in queue if not copy.optional)
 
     def pending_local_before(self, step):
         """Expected local events of a step before step, modulo 2^16."""
         count = 0
         for source in PORTS:
             for copy in self.expected[(source, LOCAL)]:
-                if 0 < (step - copy.flit.step) & mm.STEP_MASK < 0x8000:
+                if not copy.optional and 0 < (step - copy.flit.step) & mm.STEP_MASK < 0x8000:
                     count += 1
         return count
 
@@ -230,6 +262,7 @@ class LinkModel:
         self.valid = 0
         self.flit = 0
         self.wait_until = 0
+        self.resume_cycle = 0
         self.sent = []
         self.markers_sent = set()
 
@@ -297,7 +330,7 @@ class LinkModel:
             self.zero_credit_cycle = cycle
 
         if rx_credit:
-            if not self.router_live:
+            if not self.router_live or not self.live:
                 pass
             elif self.in_router == 0:
                 env.fail(f"credit on input {self.name} with no flit outstanding")
@@ -354,8 +387,14 @@ class LinkModel:
                 return rng.getrandbits(1), rng.getrandbits(mm.FLIT_WIDTH), 0, rng.getrandbits(1)
             return 0, 0, 0, 0
 
+        # A neighbour out of reset sees the router live one cycle after its own
+        # live level rises, and can send from the cycle after that
         live = int(self.enabled and (self.live_in_reset or not env.in_reset))
         self.live_low_cycles = 0 if self.live else self.live_low_cycles + 1
+        if self.live and not live and not env.in_reset:
+            env.scoreboard.lose(self.port)
+        if live and not self.live:
+            self.resume_cycle = cycle + 2
         self.live = live
         router_live, self.router_live = self.router_live, self.router_live_next
 
@@ -375,7 +414,7 @@ class LinkModel:
         while self.credit_pipe and self.credit_pipe[0] <= cycle:
             self.credit_pipe.popleft()
             self.credits += 1
-        if not router_live or not live:
+        if not router_live or not live or cycle < self.resume_cycle:
             self.credits = mm.LINK_DEPTH
             self.credit_pipe.clear()
             self.in_router = 0
@@ -844,6 +883,7 @@ class MeshRouterEnv:
                 or any(not link.idle or link.buffer for link in self.links)
             )
             if not busy:
+                self.scoreboard.discard_optional()
                 break
             if self.cycle - start > limit:
                 for output in PORTS:

@@ -519,6 +519,40 @@ async def mesh_neighbour_not_live(dut):
     await finish(env)
 
 
+@cocotb.test()
+async def mesh_neighbour_reset(dut):
+    env = await start(dut)
+    rng = env.random
+    env.set_stalls(events=0.1, link_hold=0.1)
+    for link in env.live_links:
+        link.send(*link_events(rng, env, link, 0, 300))
+
+    # A neighbour in reset drops its live level: what it had sent and the
+    # flit granted towards it may be lost, and everything else still arrives
+    # in order once it is live again
+    for port, cycles in ((EAST, 6), (NORTH, mm.MIN_RESET_CYCLES), (WEST, 9), (SOUTH, 5)):
+        await env.wait_cycles(rng.randint(60, 150))
+        link = env.links[port]
+        link.enabled = False
+        await env.wait_cycles(cycles)
+        link.enabled = True
+    await env.drain()
+    env.log.info("%d copies lost to neighbour resets", env.scoreboard.lost)
+
+    # The counters follow what was sent, and nothing counts as dropped
+    for port in LINKS:
+        name = mm.LINK_COUNTER[port]
+        value = await env.read_reg(name)
+        env.check(value == env.links[port].flits_received, f"{name} reads {value}, "
+                  f"{env.links[port].flits_received} flits seen on the link")
+    value = await env.read_reg("CNT_EVENTS_EJECTED")
+    env.check(value == len(env.event_log), f"CNT_EVENTS_EJECTED reads {value}, {len(env.event_log)} events seen")
+    for name in ("ERROR", "CNT_DROPPED"):
+        value = await env.read_reg(name)
+        env.check(value == 0, f"{name} reads {value:#x} after neighbour resets")
+    env.finish()
+
+
 # ============================================================================
 # First cycle after reset on every port
 # ============================================================================
