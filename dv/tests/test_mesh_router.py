@@ -14,7 +14,8 @@ CENTRE = (3, 4)
 CORNERS = ((0, 0), (7, 0), (0, 7), (7, 7))
 EDGES = ((4, 0), (7, 3), (2, 7), (0, 5))
 POSITIONS = CORNERS + EDGES + (CENTRE,)
-LINE = (1, 4)
+COLUMN = (1, 4)
+ROW = (4, 1)
 
 
 # ============================================================================
@@ -632,23 +633,38 @@ async def mesh_first_cycle_after_reset(dut):
 
 
 # ============================================================================
-# 1 by 4 mesh
+# 1 by 4 and 4 by 1 meshes
 # ============================================================================
-@cocotb.test()
-async def line_positions(dut):
-    env = MeshRouterEnv(dut, 0, 0, *LINE)
+async def line_positions(dut, mesh):
+    env = MeshRouterEnv(dut, 0, 0, *mesh)
     env.set_stalls(events=0.2, link_hold=0.2, link_gaps=0.1)
-    for y in range(LINE[1]):
-        await random_position(env, 0, y, steps=3)
+    for tile in range(mesh[0] * mesh[1]):
+        x, y = mm.tile_xy(tile, mesh[0])
+        await random_position(env, x, y, steps=3)
         config = await env.read_reg("CONFIG")
-        expected = regs.config_value(0, y, *LINE)
-        env.check(config == expected, f"(0, {y}): CONFIG reads {config:#x}, expected {expected:#x}")
+        expected = regs.config_value(x, y, *mesh)
+        env.check(config == expected, f"({x}, {y}): CONFIG reads {config:#x}, expected {expected:#x}")
     env.finish()
 
 
 @cocotb.test()
-async def line_random_steps(dut):
-    await random_run(dut, steps=20, stalled=True, position=(0, 1), mesh=LINE)
+async def line_positions_column(dut):
+    await line_positions(dut, COLUMN)
+
+
+@cocotb.test()
+async def line_random_steps_column(dut):
+    await random_run(dut, steps=20, stalled=True, position=(0, 1), mesh=COLUMN)
+
+
+@cocotb.test()
+async def line_positions_row(dut):
+    await line_positions(dut, ROW)
+
+
+@cocotb.test()
+async def line_random_steps_row(dut):
+    await random_run(dut, steps=20, stalled=True, position=(2, 0), mesh=ROW)
 
 
 # ============================================================================
