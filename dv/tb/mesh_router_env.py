@@ -236,7 +236,6 @@ class LinkModel:
         self.hold_probability = 0.0
         self.hold_longest = 8
         self.gap_probability = 0.0
-        self.gap_longest = 4
         self.program = deque()
         self.reset()
 
@@ -306,15 +305,11 @@ class LinkModel:
     def sample(self, cycle, tx_valid, tx_word, rx_credit, live_out):
         """Outputs of the router towards this port during cycle."""
         env = self.env
-        if self.edge and not self.noise:
+        if self.edge:
             if tx_valid:
                 env.fail(f"flit on the edge output {self.name}")
             if rx_credit:
                 env.fail(f"credit on the edge input {self.name}")
-            return
-        if self.edge:
-            if tx_valid:
-                env.fail(f"flit on the edge output {self.name}")
             return
 
         if tx_valid:
@@ -329,10 +324,8 @@ class LinkModel:
         if mm.LINK_DEPTH - self.wire_count + self.credits_usable <= 0:
             self.zero_credit_cycle = cycle
 
-        if rx_credit:
-            if not self.router_live or not self.live:
-                pass
-            elif self.in_router == 0:
+        if rx_credit and self.router_live and self.live:
+            if self.in_router == 0:
                 env.fail(f"credit on input {self.name} with no flit outstanding")
             else:
                 self.in_router -= 1
@@ -533,12 +526,10 @@ class MeshRouterEnv:
     # Geometry
     # ========================================================================
     def place(self, x, y):
-        """New straps, taken at the next reset."""
+        """New straps, driven in the next reset."""
         tables = (self.model.neurons, self.model.records)
         self.model = RouterModel(x, y, self.model.mesh_x, self.model.mesh_y)
         self.model.neurons, self.model.records = tables
-        self.dut.tile_x.value = x
-        self.dut.tile_y.value = y
         for link in self.links:
             link.edge = link.port in self.model.edges
             link.enabled = not link.edge
@@ -559,6 +550,8 @@ class MeshRouterEnv:
         if not self.in_reset:
             await FallingEdge(self.dut.clk)
         self.dut.rst_n.value = 0
+        self.dut.tile_x.value = self.model.x
+        self.dut.tile_y.value = self.model.y
         self.in_reset = True
         self.model.reset()
         self.scoreboard.clear()
