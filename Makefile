@@ -78,9 +78,22 @@ ELAB_MESH = ELAB_DIR=build/elab-mesh ELAB_TOP=pb_mesh_router \
 # ============================================================================
 # Synthesis
 # ============================================================================
-# Full-size netlist and timing at the slow corner, reports in build/synth
-.PHONY: synth
-synth: synth-netlist
+# Full-size netlists and timing at the slow corner, reports in build/synth
+# for the neuron engine and build/synth-mesh for the mesh router
+.PHONY: synth synth-core synth-mesh
+synth: synth-core synth-mesh
+
+synth-core: synth-netlist
+
+# five record and neuron table macros, all in the injection unit
+synth-mesh:
+	@$(MAKE) --no-print-directory synth-netlist \
+	    SYNTH_DIR=build/synth-mesh \
+	    SYNTH_TOP=pb_mesh_router \
+	    SYNTH_FILELISTS=rtl/pb_mesh_router.f \
+	    SYNTH_SDC=syn/pb_mesh_router.sdc \
+	    ELAB_MACROS=fakeram7_2048x39 \
+	    SYNTH_MACROS='u_inject.* fakeram7_2048x39 5'
 
 # ============================================================================
 # Layout
