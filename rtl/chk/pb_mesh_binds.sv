@@ -157,3 +157,83 @@ bind pb_mesh_regs pb_mesh_regs_chk #(
     .regs_inject_addr       (regs_inject_addr),
     .inject_regs_gnt        (inject_regs_gnt)
 );
+
+bind pb_mesh_input pb_mesh_input_chk #(
+    .PORT   (PORT),
+    .DEPTH  (DEPTH),
+    .SUBTREE(SUBTREE)
+) u_pb_mesh_input_chk (
+    .clk                        (clk),
+    .rst_n                      (rst_n),
+    .switch_input_edge          (switch_input_edge),
+    .link_rx_valid              (link_rx_valid),
+    .link_rx_credit             (link_rx_credit),
+    .inject_input_valid         (inject_input_valid),
+    .input_inject_ready         (input_inject_ready),
+    .input_switch_valid         (input_switch_valid),
+    .input_switch_req           (input_switch_req),
+    .switch_input_gnt           (switch_input_gnt),
+    .barrier_input_release      (barrier_input_release),
+    .input_barrier_seen         (input_barrier_seen),
+    .regs_ctrl_flush            (regs_ctrl_flush),
+    .input_regs_err_route       (input_regs_err_route),
+    .input_regs_err_barrier_step(input_regs_err_barrier_step),
+    .input_regs_drop            (input_regs_drop),
+    .input_idle                 (input_idle),
+    .side_active                (side_active),
+    .write_valid                (write_valid),
+    .rx_valid_q                 (rx_valid_q),
+    .filled_q                   (filled_q),
+    .entry_q                    (entry_q),
+    .head_valid                 (head_valid),
+    .head_event                 (head_event),
+    .marker_take                (marker_take),
+    .marker_match               (marker_match),
+    .pop                        (pop),
+    .hold_q                     (hold_q)
+);
+
+bind pb_mesh_switch pb_mesh_switch_chk #(
+    .MESH_X(MESH_X),
+    .MESH_Y(MESH_Y)
+) u_pb_mesh_switch_chk (
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .tile_x                    (tile_x),
+    .tile_y                    (tile_y),
+    .switch_region             (switch_region),
+    .switch_edge               (switch_edge),
+    .input_switch_valid        (input_switch_valid),
+    .input_switch_req          (input_switch_req),
+    .input_switch_flit         (input_switch_flit),
+    .switch_input_gnt          (switch_input_gnt),
+    .output_switch_ready       (output_switch_ready),
+    .switch_output_valid       (switch_output_valid),
+    .switch_output_flit        (switch_output_flit),
+    .eject_switch_ready        (eject_switch_ready),
+    .switch_eject_valid        (switch_eject_valid),
+    .switch_eject_flit         (switch_eject_flit),
+    .barrier_step              (barrier_step),
+    .barrier_switch_marker_req (barrier_switch_marker_req),
+    .switch_barrier_marker_sent(switch_barrier_marker_sent)
+);
+
+bind pb_mesh_output pb_mesh_output_chk u_pb_mesh_output_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .switch_output_edge (switch_output_edge),
+    .switch_output_valid(switch_output_valid),
+    .switch_output_flit (switch_output_flit),
+    .output_switch_ready(output_switch_ready),
+    .link_tx_valid      (link_tx_valid),
+    .link_tx_flit       (link_tx_flit),
+    .link_live_out      (link_live_out),
+    .regs_ctrl_flush    (regs_ctrl_flush),
+    .output_regs_flit   (output_regs_flit),
+    .output_regs_marker (output_regs_marker),
+    .output_regs_live   (output_regs_live),
+    .output_idle        (output_idle),
+    .live_q             (live_q),
+    .credit_q           (credit_q),
+    .credit_count_q     (credit_count_q)
+);
