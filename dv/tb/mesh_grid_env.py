@@ -703,22 +703,34 @@ class MeshGridEnv:
             self.check(errors == 0, f"tile {tile}: {errors} events broke the barrier contract")
 
     def link_events(self):
-        """Event flits counted on every link output, by (tile, port)."""
-        return {(tile, port): int(self.dut.link_event_count[tile][port].value)
-                for tile in range(self.tiles) for port in mm.LINKS}
+        """Event and marker flits counted on every link output, with the
+        model's marker counts, for check_link_flits."""
+        dut = self.dut
+        return {
+            (tile, port): (
+                int(dut.link_event_count[tile][port].value),
+                int(dut.link_marker_count[tile][port].value),
+                self.model.routers[tile].markers[port],
+            )
+            for tile in range(self.tiles)
+            for port in mm.LINKS
+        }
 
     def check_link_flits(self, before, results):
-        """Event flits on each link against the model, from a link_events()
-        sample taken before the steps."""
+        """Event and marker flits on each link against the model, from a
+        link_events() sample taken before the steps."""
         after = self.link_events()
         expected = Counter()
         for result in results:
             expected.update(result.link_flits)
-        for key, value in after.items():
-            sent = (value - before[key]) & MASK32
+        for key, (events, markers, model_markers) in after.items():
             tile, port = key
-            self.check(sent == expected[key], f"tile {tile} port {mm.PORT_NAMES[port]}: {sent} event flits, "
-                                              f"model {expected[key]}")
+            name = f"tile {tile} port {mm.PORT_NAMES[port]}"
+            sent = (events - before[key][0]) & MASK32
+            self.check(sent == expected[key], f"{name}: {sent} event flits, model {expected[key]}")
+            sent = (markers - before[key][1]) & MASK32
+            model = model_markers - before[key][2]
+            self.check(sent == model, f"{name}: {sent} markers, model {model}")
 
     # ========================================================================
     # Recovery
