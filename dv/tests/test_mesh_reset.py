@@ -1,0 +1,372 @@
+# ============================================================================
+# test_mesh_reset.py : router resets in a running mesh and recovery
+# ============================================================================
+
+import copy
+
+import cocotb
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
+
+import dv.model.pb_mesh_model as mm
+import dv.tb.mesh_regs as regs
+from dv.tb.mesh_grid_env import APB_ADDR_W, MeshGridEnv, TrafficPlan, source_axon
+
+# Outputs of a router that are low in reset and in the first cycle after it
+QUIET_OUTPUTS = ("spk_tready", "evt_tvalid", "step_req", "link_tx_valid", "link_rx_credit", "link_live_out",
+                 "apb_pready")
+
+
+def router_outputs(env, tile):
+    dut = env.dut
+    values = {}
+    for name in ("spk_tready", "evt_tvalid", "step_req", "apb_pready"):
+        values[name] = int(getattr(dut, name).value) >> tile & 1
+    for name in ("link_tx_valid", "link_rx_credit", "link_live_out"):
+        values[name] = int(getattr(dut, name)[tile].value)
+    return values
+
+
+def neighbours(env, tile):
+    """(neighbour tile, its port facing tile) for every link of tile."""
+    x, y = env.xy(tile)
+    result = []
+    for port in mm.LINKS:
+        nx, ny = mm.neighbour(x, y, port)
+        if 0 <= nx < env.mesh_x and 0 <= ny < env.mesh_y:
+            result.append((env.tile_of(nx, ny), mm.OPPOSITE[port]))
+    return result
+
+
+async def watch_reset(env, tile, release_edges=1):
+    """Sample the router's outputs at every edge from the assertion of its
+    reset to the first edge after the release, and the neighbours' valids
+    towards it from the third edge after the assertion until they can have
+    seen it live again. Runs until release_edges edges after the release."""
+    dut = env.dut
+    edges = 0
+    after_release = None
+    while after_release is None or after_release < 2 + release_edges:
+        await RisingEdge(dut.clk)
+        edges += 1
+        in_reset = not int(dut.router_rst_n.value) >> tile & 1
+        if not in_reset:
+            after_release = 0 if after_release is None else after_release + 1
+        if in_reset or after_release == 0:
+            for name, value in router_outputs(env, tile).items():
+                env.check(value == 0, f"tile {tile}: {name} is {value:#x} "
+                                      f"{'in reset' if in_reset else 'in the first cycle after reset'}")
+        if edges >= 3 and (after_release is None or after_release <= 1):
+            for other, port in neighbours(env, tile):
+                valid = int(dut.link_tx_valid[other].value) >> port & 1
+                env.check(not valid, f"tile {other} sends towards tile {tile} while it is not live")
+
+
+async def recover_all(env, step, reset_tiles=()):
+    """The recovery procedure in every router and tile, then every counter
+    and error flag cleared, TILE_EN set again where reset cleared it and
+    the contract checks back on."""
+    await env.recover(step)
+    await env.set_ctrl(tile_en=True)
+    await env.clear_counters()
+    env.set_tiles(reset_tiles, check=True)
+
+
+async def traffic_plan(env, kinds=None):
+    plan = TrafficPlan(env, neurons=32, longest=4, kinds=kinds or {"unicast": 2, "multicast": 3, "broadcast": 2})
+    await plan.load()
+    return plan
+
+
+async def check_run(env, results, since, links):
+    env.check_events(results, since)
+    env.check_barrier_order(since)
+    env.check_spikes_sent(since)
+    env.check_link_flits(links, results)
+    env.check_contract_clean()
+    await env.check_counters()
+
+
+async def clean_run(env, plan, steps=5):
+    since = env.mark()
+    links = env.link_events()
+    results = await env.run_steps(plan.spikes(steps))
+    await check_run(env, results, since, links)
+
+
+async def reset_in_traffic(env, plan, tiles, router_only=True):
+    """Start a run, reset the routers of tiles (the tile models too unless
+    router_only) in its middle and recover the mesh to a random step. What
+    was delivered up to the end of the recovery must be a part of the
+    model's events, in the model's order."""
+    since = env.mark()
+    expected_model = copy.deepcopy(env.model)
+    spikes = plan.spikes(12, most=14, quiet=0.0)
+    await env.begin_steps(spikes)
+    expected = [expected_model.run_step(step_spikes) for step_spikes in spikes]
+
+    # The tile of a reset router sees step_req fall, which its contract check
+    # would report
+    env.set_tiles(tiles, check=False)
+    await env.cycles(env.random.randint(300, 900))
+    watchers = [cocotb.start_soon(watch_reset(env, tile)) for tile in tiles]
+    cycles = env.random.choice((mm.MIN_RESET_CYCLES, mm.MIN_RESET_CYCLES + 1, 9))
+    await env._reset(tiles, cycles, tiles_too=not router_only)
+    for watcher in watchers:
+        await watcher
+
+    # Reset routers stand at S = 0, armed, with CTRL clear
+    for tile in tiles:
+        ctrl = await env.read(tile, "CTRL")
+        step = await env.read(tile, "STEP")
+        status = await env.status(tile)
+        env.check(ctrl == 0 and step == 0 and status & regs.STATUS_ARMED,
+                  f"tile {tile}: CTRL {ctrl:#x} STEP {step:#x} STATUS {status:#x} after reset")
+
+    await recover_all(env, env.random.randrange(1 << 16), tiles)
+    env.check_events_partial(expected, since)
+
+
+# ============================================================================
+# Random start state
+# ============================================================================
+def status_after_reset(env, tile):
+    """STATUS once every neighbour is live again."""
+    x, y = env.xy(tile)
+    edges = mm.edge_ports(x, y, env.mesh_x, env.mesh_y)
+    live = [port for port in mm.LINKS if port not in edges]
+    return regs.status_reset(edges) | regs.port_bits(live) << regs.STATUS_LIVE_SHIFT
+
+
+async def staggered_reset(env):
+    """Assert every reset together and release each router and its tile in
+    its own cycle, 4 to 12 cycles later."""
+    dut = env.dut
+    await FallingEdge(dut.clk)
+    await Timer(0.3, unit="ns")
+    dut.router_rst_n.value = 0
+    dut.tile_rst_n.value = 0
+    for tile in range(env.tiles):
+        env.model.routers[tile].reset()
+        env.ctrl[tile] = 0
+        env.spike_tails[tile] = 0
+    env.forget_logs()
+    env._write_settings()
+    releases = {tile: env.random.randint(mm.MIN_RESET_CYCLES, 12) for tile in range(env.tiles)}
+    held = 0
+    mask = 0
+    while len(releases):
+        await FallingEdge(dut.clk)
+        held += 1
+        for tile in [tile for tile, cycles in releases.items() if cycles < held]:
+            mask |= 1 << tile
+            del releases[tile]
+        dut.router_rst_n.value = mask
+        dut.tile_rst_n.value = mask
+    await RisingEdge(dut.clk)
+    dut.link_check.value = 1
+
+
+@cocotb.test()
+async def reset_random_start(dut):
+    """From the random start state, every router is reset with its own
+    release cycle, reads its reset values, and runs as the model says."""
+    env = MeshGridEnv(dut)
+    await staggered_reset(env)
+    await env.cycles(2)
+    for tile in range(env.tiles):
+        x, y = env.xy(tile)
+        expected = {name: value for name, value in regs.RESET_VALUES.items()}
+        expected["STATUS"] = status_after_reset(env, tile)
+        expected["CONFIG"] = regs.config_value(x, y, env.mesh_x, env.mesh_y)
+        for name, value in expected.items():
+            read = await env.read(tile, name)
+            env.check(read == value, f"tile {tile}: {name} reads {read:#x} after reset, expected {value:#x}")
+    await env.set_ctrl(tile_en=True)
+    plan = await traffic_plan(env)
+    env.random_stalls()
+    await clean_run(env, plan, steps=6)
+    env.finish()
+
+
+# ============================================================================
+# Whole mesh
+# ============================================================================
+@cocotb.test()
+async def reset_whole_mesh(dut):
+    """Every router reset together in mid-traffic while the tiles run on,
+    then recovery. The tables keep their contents."""
+    env = MeshGridEnv(dut)
+    await env.start(step=0x8000)
+    plan = await traffic_plan(env)
+    env.random_stalls()
+    await reset_in_traffic(env, plan, list(range(env.tiles)))
+    await clean_run(env, plan)
+    env.finish()
+
+
+@cocotb.test()
+async def reset_mesh_and_tiles(dut):
+    """Every router and tile model reset in mid-traffic, with reset released
+    at each router in its own cycle. No recovery is needed beyond TILE_EN."""
+    env = MeshGridEnv(dut)
+    await env.start()
+    plan = await traffic_plan(env)
+    env.random_stalls()
+    spikes = plan.spikes(12, quiet=0.0)
+    await env.begin_steps(spikes)
+    await env.cycles(env.random.randint(300, 900))
+    await staggered_reset(env)
+    await env.set_ctrl(tile_en=True)
+    await clean_run(env, plan)
+    env.finish()
+
+
+# ============================================================================
+# Accesses in the first cycle after reset
+# ============================================================================
+def record_table(env, tile, records):
+    """One neuron whose records go one to each neighbour, records times."""
+    table = {}
+    for index in range(records):
+        for offset, (other, _) in enumerate(neighbours(env, tile)):
+            table[index * 4 + offset] = (1 << other, source_axon(tile, env.random))
+    return {0: (0, len(table))}, table
+
+
+@cocotb.test()
+async def reset_first_cycle(dut):
+    """In the first cycle after a reset of the centre router: an APB access
+    whose setup phase fell in reset, a spike beat and a flit on every link.
+    The access ends in the second cycle with PSLVERR and no effect, the beat
+    waits for its ready and is dropped by the step check, and each flit is
+    either taken with its credit returned or dropped with none. Each link
+    output then sends exactly its 8 credits.
+
+    The links carry no credit pulse in that cycle, because a neighbour may
+    return credits only for flits it has received."""
+    env = MeshGridEnv(dut)
+    dut = env.dut
+    await env.start()
+    tile = env.tile_of(env.mesh_x // 2, env.mesh_y // 2)
+    links = neighbours(env, tile)
+    env.check(len(links) == 4, f"tile {tile} has {len(links)} links, the test needs 4")
+    neurons, records = record_table(env, tile, 12)
+    await env.load_tables(tile, neurons, records)
+    await env.load_tile_step(0)
+
+    # The neighbours stay wired to its outputs, its inputs come from the test
+    dut.link_force_live_in.value = 0xF
+    dut.link_force_rx_valid.value = 0
+    dut.link_force_tx_credit.value = 0
+    dut.link_force_rx_flit.value = mm.event_flit(0x5A5, 0, 1 << tile).pack()
+    dut.link_force.value = 1 << tile
+    env.set_tiles([tile], check=False)
+    await env.cycles(4)
+
+    # Reset with a spike beat waiting and an APB setup phase in its last cycle
+    await FallingEdge(dut.clk)
+    await Timer(0.3, unit="ns")
+    dut.router_rst_n.value = env.all_mask & ~(1 << tile)
+    env.model.routers[tile].reset()
+    env.ctrl[tile] = 0
+    dut.spike_force_tdata.value = mm.spike_beat(5, 0)
+    dut.spike_force_tvalid.value = 1
+    dut.spike_force.value = 1 << tile
+    await env.cycles(mm.MIN_RESET_CYCLES - 1)
+    dut.s_apb_psel.value = 1
+    dut.s_apb_penable.value = 0
+    dut.s_apb_pwrite.value = 1
+    dut.s_apb_paddr.value = tile << APB_ADDR_W | regs.CTRL
+    dut.s_apb_pwdata.value = regs.CTRL_RUN | regs.CTRL_TILE_EN
+    await FallingEdge(dut.clk)
+    dut.router_rst_n.value = env.all_mask
+    dut.s_apb_penable.value = 1
+    dut.link_force_rx_valid.value = 0xF
+
+    # First edge after the release
+    credits = [0] * 4
+    await RisingEdge(dut.clk)
+    for name, value in router_outputs(env, tile).items():
+        env.check(value == 0, f"{name} is {value:#x} in the first cycle after reset")
+    dut.link_force_rx_valid.value = 0
+
+    # Second edge: the access ends
+    await RisingEdge(dut.clk)
+    ready, data, error = int(dut.s_apb_pready.value), int(dut.s_apb_prdata.value), int(dut.s_apb_pslverr.value)
+    env.check(ready == 1 and error == 1 and data == 0,
+              f"access phase in the first cycle after reset: PREADY {ready} PSLVERR {error} PRDATA {data:#x}")
+    dut.s_apb_psel.value = 0
+    dut.s_apb_penable.value = 0
+
+    # The beat waits for its ready, the credits come back within a few cycles
+    taken = False
+    for _ in range(24):
+        for port in range(4):
+            credits[port] += int(dut.link_rx_credit[tile].value) >> port & 1
+        if not taken and int(dut.spk_tready.value) >> tile & 1:
+            taken = True
+            await FallingEdge(dut.clk)
+            dut.spike_force_tvalid.value = 0
+        await RisingEdge(dut.clk)
+    dut.spike_force.value = 0
+    env.check(taken, "the spike beat offered in the first cycle was never taken")
+    env.model.routers[tile].spike(5, 0, open_window=False)
+
+    ctrl = await env.read(tile, "CTRL")
+    env.check(ctrl == 0, f"CTRL {ctrl:#x} after a write whose access phase was in the first cycle")
+    sunk = await env.read(tile, "CNT_EVENTS_SUNK")
+    env.log.info("first-cycle flits: credits per port %s, events sunk %d", credits, sunk)
+    env.check(all(count <= 1 for count in credits), f"credits per port {credits} for one flit each")
+    env.check(sum(credits) == sunk, f"{sum(credits)} credits returned for {sunk} flits taken")
+    await env.check_counters([tile], skip=("CNT_EVENTS_SUNK",))
+
+    # With no credit coming back, each link output sends exactly 8 flits
+    before = [int(dut.link_event_count[tile][port].value) for port in range(4)]
+    await env.set_ctrl([tile], run=True, tile_en=True)
+    env.queue_spikes(tile, 0, [0])
+    await env.wait_for(lambda: env.steps_done(tile) >= 1, 4000, "the step of the reset router")
+    await env.cycles(100)
+    sent = [int(dut.link_event_count[tile][port].value) - before[port] for port in range(4)]
+    env.check(sent == [mm.LINK_DEPTH] * 4, f"flits sent per link without credit: {sent}, expected 8 each")
+
+    # Reset it again with its inputs wired, and recover the mesh
+    dut.link_force.value = 0
+    await env.reset_router(tile)
+    await recover_all(env, env.random.randrange(1 << 16), [tile])
+    plan = await traffic_plan(env)
+    await clean_run(env, plan)
+    env.finish()
+
+
+# ============================================================================
+# One router reset in mid-traffic
+# ============================================================================
+async def reset_one(dut, place):
+    env = MeshGridEnv(dut)
+    await env.start()
+    x, y = {"corner": (0, 0), "edge": (env.mesh_x // 2, 0), "centre": (env.mesh_x // 2, env.mesh_y // 2)}[place]
+    tile = env.tile_of(x, y)
+    plan = await traffic_plan(env)
+    env.random_stalls(spike=(0, 80), event=(40, 180), phase=(0, 30))
+    env.log.info("reset of the router at (%d, %d), tile %d", x, y, tile)
+    await reset_in_traffic(env, plan, [tile])
+    await clean_run(env, plan)
+    env.finish()
+
+
+@cocotb.test()
+async def reset_corner(dut):
+    """The corner router reset in mid-traffic, then recovery."""
+    await reset_one(dut, "corner")
+
+
+@cocotb.test()
+async def reset_edge(dut):
+    """An edge router reset in mid-traffic, then recovery."""
+    await reset_one(dut, "edge")
+
+
+@cocotb.test()
+async def reset_centre(dut):
+    """The centre router reset in mid-traffic, then recovery."""
+    await reset_one(dut, "centre")
