@@ -27,6 +27,13 @@ UNITS = {
     "step_seq":     (["rtl/pb_step_seq.sv"], "top_step"),
     "regs":         (["rtl/pb_regs.sv"], "top_regs"),
     "table_port":   (["rtl/pb_table_port*.sv"], "top_accum"),
+    "mesh_inject":  (["rtl/pb_mesh_inject.sv"], "mesh_router"),
+    "mesh_input":   (["rtl/pb_mesh_input.sv"], "mesh_router"),
+    "mesh_switch":  (["rtl/pb_mesh_switch.sv"], "mesh_router"),
+    "mesh_output":  (["rtl/pb_mesh_output.sv"], "mesh_router"),
+    "mesh_eject":   (["rtl/pb_mesh_eject.sv"], "mesh_router"),
+    "mesh_barrier": (["rtl/pb_mesh_barrier.sv"], "mesh_router"),
+    "mesh_regs":    (["rtl/pb_mesh_regs.sv"], "mesh_regs"),
 }
 
 # Fixed operator list: the first one that applies to a drawn line is used.
@@ -54,7 +61,8 @@ OPERATORS = [
 # A line is data when the value it assigns is a datapath value, else control.
 DATA = re.compile(
     r"^\s*(assign\s+)?[\w\[\].]*(data|charge|weight|membrane|sum|addr|word|entry|contrib|threshold|"
-    r"decay|product|value|slot|neuron|leak|level|delta|triple|rdata|wdata|base|length|index)\w*"
+    r"decay|product|value|slot|neuron|leak|level|delta|triple|rdata|wdata|base|length|index|"
+    r"mask|flit|axon|region|record|beat|counter|count)\w*"
 )
 SKIP = re.compile(
     r"^\s*(//|input|output|inout|logic|wire|reg|localparam|parameter|typedef|module|endmodule|import|"
