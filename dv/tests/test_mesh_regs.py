@@ -372,7 +372,7 @@ async def regs_table_write_meets_lookup(dut):
 # ============================================================================
 @cocotb.test()
 async def regs_counters_after_run(dut):
-    env = MeshControlEnv(dut, ports=LINKS)
+    env = MeshControlEnv(dut)
     await env.start(step=STEP, tile_en=True)
     rng = env.random
     requests = EdgeLog(env, dut.step_req)
@@ -384,6 +384,9 @@ async def regs_counters_after_run(dut):
     neurons = {neuron: (rng.randrange(60), rng.randint(1, 4)) for neuron in range(32)}
     neurons[30] = (6, 3)
     neurons[31] = (0, 0)
+    if env.tiles < mm.MESH_TILES:
+        records[9] = (records[9][0] | 1 << (mm.MESH_TILES - 1), 0x999)
+        neurons[29] = (9, 1)
     await env.load_tables(neurons, records)
 
     # Step S: spikes and neighbour traffic with a route error, a dropped
@@ -397,7 +400,7 @@ async def regs_counters_after_run(dut):
     events[west] += [event_flit(0x0AA, STEP, ~env.subtree(west) & mm.MASK_ALL), marker_flit(STEP + 3),
                      event_flit(0x0BB, STEP, env.local_bit | ~env.subtree(west) & mesh)]
     env.model.marker(STEP + 3, west)
-    spikes = [rng.randrange(32) for _ in range(40)] + [(5, STEP + 1), 30, 31]
+    spikes = [rng.randrange(32) for _ in range(40)] + [(5, STEP + 1), 29, 30, 31]
     await env.run_one_step(spikes=spikes, link_events=events)
 
     # Step S + 1 with TILE_EN clear sinks the tile's events
@@ -439,8 +442,11 @@ async def regs_counters_after_run(dut):
     await env.check_counters()
     expected = {name: env.model.read_counter(name) for name in mm.COUNTERS}
     env.log.info("counters after the run: %s", expected)
+    quiet = {mm.LINK_COUNTER[port] for port in env.model.edges}
+    if env.tiles == mm.MESH_TILES:
+        quiet.add("CNT_ERR_MASK_RANGE")
     for name in mm.COUNTERS:
-        if name == "CNT_ERR_MASK_RANGE" and env.tiles == mm.MESH_TILES:
+        if name in quiet:
             continue
         env.check(expected[name] > 0, f"the run left {name} at 0")
     for name in rng.sample(COUNTER_NAMES, len(COUNTER_NAMES)):
@@ -462,7 +468,7 @@ async def regs_counters_after_run(dut):
 # ============================================================================
 @cocotb.test()
 async def regs_status_through_barrier(dut):
-    env = MeshControlEnv(dut, ports=LINKS)
+    env = MeshControlEnv(dut, ports=[EAST])
     env.manual_tile()
     await env.start(step=STEP, tile_en=True)
     edges = env.model.edges
