@@ -6,7 +6,7 @@ import cocotb
 from cocotb.triggers import RisingEdge
 
 import dv.model.pb_mesh_model as mm
-from dv.model.pb_mesh_model import EAST, LINKS, PORT_NAMES, WEST, event_flit, marker_flit
+from dv.model.pb_mesh_model import EAST, LINKS, PORT_NAMES, WEST, Flit, event_flit, marker_flit
 from dv.tb import mesh_regs as regs
 from dv.tb.mesh_control import MeshControlEnv, position_with
 from dv.tb.ports import level
@@ -68,6 +68,30 @@ async def route_outside_subtree(dut):
         await env.expect_reg("CNT_EVENTS_EJECTED", len(flits) - 1, note)
         await env.check_counters()
         await env.clear_error("ROUTE", note)
+    env.finish()
+
+
+@cocotb.test()
+async def route_marker_mask_ignored(dut):
+    """The axon and mask of a marker from a link are ignored, so neither
+    marker is a route error."""
+    env = MeshControlEnv(dut, ports=[WEST])
+    await env.start(step=STEP, tile_en=True)
+    west = env.links[WEST]
+    outside = mm.MASK_ALL & ~env.subtree(WEST)
+
+    west.send(Flit(mm.KIND_MARKER, STEP + 1, 0xABC, outside), Flit(mm.KIND_MARKER, STEP, 0x123, outside))
+    env.model.marker(STEP + 1, WEST)
+    await env.stop_at(STEP + 1)
+    env.send_markers(STEP, ports=[port for port in LINKS if port != WEST])
+    await env.write_ctrl(run=True, tile_en=True)
+    await env.run_to_step(STEP + 1)
+    await env.drain()
+
+    note = "markers with a mask outside the subtree of input W"
+    await env.expect_reg("CNT_ERR_ROUTE", 0, note)
+    await env.expect_reg("CNT_ERR_BARRIER_STEP", 1, note)
+    await env.check_counters()
     env.finish()
 
 
