@@ -172,6 +172,13 @@ class MeshControlEnv(MeshRouterEnv):
     # ========================================================================
     # Steps
     # ========================================================================
+    def link_flit_sent(self, port, flit):
+        # Under FLUSH the input discards every flit that reaches it
+        if self.flush:
+            self.model.count("CNT_DROPPED")
+            return
+        super().link_flit_sent(port, flit)
+
     async def write_step(self, step):
         # A taken STEP write drops the wave in progress, so the next step_req
         # follows no barrier

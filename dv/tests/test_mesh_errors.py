@@ -72,6 +72,31 @@ async def route_outside_subtree(dut):
 
 
 @cocotb.test()
+async def route_on_every_input_at_once(dut):
+    """Errors of several inputs in one cycle each count."""
+    env = MeshControlEnv(dut)
+    await env.start(step=STEP, tile_en=True)
+    rng = env.random
+    links = env.live_links
+    for link in links:
+        outside = mm.MASK_ALL & ~env.subtree(link.port)
+        flits = []
+        for index in range(6):
+            mask = pick(rng, outside, 3) | (env.local_bit if index % 2 else 0)
+            flits.append(event_flit(0x100 * link.port + index, STEP, mask))
+        link.send(*flits, marker_flit(STEP - 1))
+        env.model.marker(STEP - 1, link.port)
+    await env.drain()
+
+    note = f"route errors and wrong markers on inputs {[link.name for link in links]} together"
+    await env.expect_reg("CNT_ERR_ROUTE", 6 * len(links), note)
+    await env.expect_reg("CNT_ERR_BARRIER_STEP", len(links), note)
+    await env.expect_reg("CNT_DROPPED", 4 * len(links), note)
+    await env.check_counters()
+    env.finish()
+
+
+@cocotb.test()
 async def route_marker_mask_ignored(dut):
     """The axon and mask of a marker from a link are ignored, so neither
     marker is a route error."""

@@ -431,6 +431,14 @@ async def regs_counters_after_run(dut):
     await env.run_to_step(STEP + 4)
     await env.drain()
 
+    # Neighbours send into every input at once under FLUSH
+    await env.write_ctrl(run=True, tile_en=True, flush=True)
+    for link in env.live_links:
+        link.send(*[event_flit(rng.randrange(4096), STEP + 4, env.local_bit) for _ in range(12)],
+                  marker_flit(STEP + 4))
+    await env.drain()
+    await env.write_ctrl(run=True, tile_en=True)
+
     # A stray step_done while stopped
     env.tile_active = False
     await env.raise_done()
