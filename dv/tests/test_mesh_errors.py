@@ -4,6 +4,7 @@
 
 import cocotb
 from cocotb.triggers import RisingEdge
+from cocotbext.axi import AxiStreamFrame
 
 import dv.model.pb_mesh_model as mm
 from dv.model.pb_mesh_model import EAST, LINKS, PORT_NAMES, WEST, Flit, event_flit, marker_flit
@@ -219,6 +220,10 @@ async def spike_step_dropped(dut):
     await env.write_ctrl(run=True, tile_en=True)
     await env.wait_signal(dut.step_req, 1)
     env.send_spikes([(5, STEP + 1), (9, STEP), (5, STEP - 1), (9, STEP ^ 0x8000), (5, STEP)])
+
+    # Reserved bits [15:11] of a spike beat are ignored
+    word = mm.spike_beat(9, STEP) | 0x1F << 11
+    env.spikes.send_nowait(AxiStreamFrame(word.to_bytes(4, "little")))
     await env.spikes.wait()
     await env.settle()
 
@@ -238,9 +243,9 @@ async def spike_step_dropped(dut):
     await env.run_to_step(STEP + 1)
     await env.drain()
     note = "spikes before, during and after the handshake"
-    await env.expect_reg("CNT_SPIKES", 8, note)
+    await env.expect_reg("CNT_SPIKES", 9, note)
     await env.expect_reg("CNT_ERR_SPIKE_STEP", 6, note)
-    await env.expect_reg("CNT_FLITS_INJECTED", 3, note)
+    await env.expect_reg("CNT_FLITS_INJECTED", 4, note)
     await env.check_counters()
     await env.clear_error("SPIKE_STEP", note)
 
