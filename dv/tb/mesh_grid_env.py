@@ -400,13 +400,15 @@ class MeshGridEnv:
     # ========================================================================
     async def reset_mesh(self, cycles=RESET_CYCLES, tiles_too=True):
         """Reset every router, and the tile models with them."""
-        await self._reset(range(self.tiles), cycles, tiles_too)
+        await self.reset_routers(range(self.tiles), cycles, tiles_too)
         self.dut.link_check.value = 1
 
     async def reset_router(self, tile, cycles=RESET_CYCLES, tile_too=False):
-        await self._reset([tile], cycles, tile_too)
+        await self.reset_routers([tile], cycles, tile_too)
 
-    async def _reset(self, tiles, cycles, tiles_too):
+    async def reset_routers(self, tiles, cycles=RESET_CYCLES, tiles_too=False):
+        """Reset the routers of tiles together, and their tile models with
+        tiles_too."""
         dut = self.dut
         mask = sum(1 << tile for tile in tiles)
         await FallingEdge(dut.clk)
@@ -737,11 +739,14 @@ class MeshGridEnv:
     # ========================================================================
     async def recover(self, step, limit=STEP_LIMIT_CYCLES):
         """The recovery procedure, ending with RUN clear. The caller sets RUN."""
+        self.log.info("recovery to step %#x: RUN clear in cycle %d", step, self.cycle)
         await self.set_ctrl(run=False)
         await self.wait_status(regs.STATUS_BUSY, False, limit=limit)
         await self.wait_for(lambda: all(self.tile_idle(tile) for tile in range(self.tiles)), limit, "tiles idle")
+        self.log.info("recovery: FLUSH set from cycle %d", self.cycle)
         await self.set_ctrl(flush=True)
         await self.wait_status(regs.STATUS_EMPTY, True, limit=limit)
+        self.log.info("recovery: FLUSH clear from cycle %d", self.cycle)
         await self.set_ctrl(flush=False)
         await self.write_step(step)
         await self.load_tile_step(step)

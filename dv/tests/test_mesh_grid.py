@@ -5,6 +5,7 @@
 import cocotb
 
 import dv.model.pb_mesh_model as mm
+import dv.tb.mesh_regs as regs
 from dv.tb.mesh_grid_env import MeshGridEnv, TrafficPlan, source_axon
 from dv.tb.measure import figure
 
@@ -44,7 +45,7 @@ async def grid_random_run(dut):
     plan = TrafficPlan(env, neurons=48, longest=4)
     await plan.load()
     env.random_stalls()
-    await run_and_check(env, plan.spikes(24, most=14), steps_at_once=12)
+    await run_and_check(env, plan.spikes(36, most=16), steps_at_once=12)
     env.finish()
 
 
@@ -68,6 +69,46 @@ async def grid_multicast_hot(dut):
 # ============================================================================
 # Slow tile
 # ============================================================================
+class HeldMarkers:
+    """Watches the links into a tile for a marker of the step after the
+    tile's S, which must then wait in its input behind the hold of
+    marker(S). Marker counts and STATUS are read before S, so a barrier
+    that completes in between can only hide a case, never invent one."""
+
+    def __init__(self, env, tile):
+        self.env = env
+        self.tile = tile
+        self.running = True
+        self.held = []
+        x, y = env.xy(tile)
+        self.links = []
+        for port in mm.LINKS:
+            nx, ny = mm.neighbour(x, y, port)
+            if 0 <= nx < env.mesh_x and 0 <= ny < env.mesh_y:
+                self.links.append((env.tile_of(nx, ny), mm.OPPOSITE[port], port))
+
+    def markers(self, sender, port):
+        return int(self.env.dut.link_marker_count[sender][port].value)
+
+    async def run(self):
+        env = self.env
+        base = {sender: self.markers(sender, port) for sender, port, _ in self.links}
+        first_step = await env.read(self.tile, "STEP")
+        while self.running:
+            counts = {sender: self.markers(sender, port) - base[sender] for sender, port, _ in self.links}
+            status = await env.status(self.tile)
+            step = await env.read(self.tile, "STEP")
+            completed = (step - first_step) & mm.STEP_MASK
+            for sender, _, port in self.links:
+                seen = regs.status_field(status, regs.STATUS_SEEN_SHIFT) >> port & 1
+                if counts[sender] - completed >= 2:
+                    env.check(seen, f"tile {self.tile} holds no marker from tile {sender} while marker(S + 1) "
+                                    f"has been sent to it")
+                    if (sender, step) not in self.held:
+                        self.held.append((sender, step))
+            await env.cycles(16)
+
+
 @cocotb.test()
 async def grid_slow_tile(dut):
     """A tile whose event port is slow holds its own barrier back, so a
@@ -83,7 +124,13 @@ async def grid_slow_tile(dut):
     env.set_tiles([slow], event_stall=235)
     env.set_tiles([tile for tile in range(env.tiles) if tile != slow], phase=2, event_stall=20)
     since = env.mark()
+    watch = HeldMarkers(env, slow)
+    watcher = cocotb.start_soon(watch.run())
     await run_and_check(env, plan.spikes(8, most=16, quiet=0.0))
+    watch.running = False
+    await watcher
+    env.log.info("marker(S + 1) seen waiting at the slow tile from (tile, step): %s", watch.held[:12])
+    env.check(watch.held, "no marker(S + 1) was seen waiting behind the slow tile's hold")
 
     # Some tile must have ended step S + 1 before the slow tile began it
     env.collect()

@@ -115,6 +115,8 @@ async def modes_tile_disable(dut):
     env.check(env.steps_done(tile) == steps_before, f"tile {tile} ran steps with TILE_EN clear")
     env.check(len(env.events[tile]) == events_before, f"tile {tile} took events with TILE_EN clear")
     env.check(sum(result.sunk[tile] for result in results) > 0, "no event was sunk")
+    status = await env.status(tile)
+    env.check(not status & regs.STATUS_STEP_TILE_EN, f"tile {tile}: STATUS {status:#x} shows TILE_EN sampled set")
 
     await env.set_ctrl(run=False)
     await env.set_ctrl([tile], tile_en=True)

@@ -110,7 +110,7 @@ async def reset_in_traffic(env, plan, tiles, router_only=True):
     await env.cycles(env.random.randint(300, 900))
     watchers = [cocotb.start_soon(watch_reset(env, tile)) for tile in tiles]
     cycles = env.random.choice((mm.MIN_RESET_CYCLES, mm.MIN_RESET_CYCLES + 1, 9))
-    await env._reset(tiles, cycles, tiles_too=not router_only)
+    await env.reset_routers(tiles, cycles, tiles_too=not router_only)
     for watcher in watchers:
         await watcher
 
