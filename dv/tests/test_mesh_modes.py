@@ -242,3 +242,44 @@ async def modes_flush_recovery(dut):
     results = await env.run_steps(plan.spikes(5))
     await check_run(env, results, since, links)
     env.finish()
+
+
+@cocotb.test()
+async def modes_step_mismatch(dut):
+    """One router written to another step than the rest. Markers of the
+    wrong step are dropped with ERROR.BARRIER_STEP, the barrier of the mesh
+    stops after the step under way, and the recovery procedure brings the
+    mesh back to a run that matches the model."""
+    env = MeshGridEnv(dut)
+    await env.start(step=0x0040)
+    plan = await started(env)
+    env.random_stalls()
+    results = await env.run_steps(plan.spikes(2))
+
+    odd = env.random.randrange(env.tiles)
+    others = [tile for tile in range(env.tiles) if tile != odd]
+    await env.set_ctrl(run=False)
+    await env.write(odd, "STEP", env.model.step + 5)
+    env.log.info("tile %d written to step %#x, the others at %#x", odd, env.model.step + 5, env.model.step)
+    env.set_tiles([odd], check=False)
+    since = env.mark()
+    expected_model = copy.deepcopy(env.model)
+    spikes = plan.spikes(3, tiles=others, quiet=0.0)
+    run = await env.begin_steps(spikes)
+    expected = [expected_model.run_step(step_spikes) for step_spikes in spikes]
+    await env.wait_quiet(600)
+
+    stuck = [tile for tile in others if env.steps_done(tile) - run.marks[tile] > 1]
+    env.check(not stuck, f"tiles {stuck} passed the barrier of a step whose markers were dropped")
+    error = await env.read(odd, "ERROR")
+    env.check(error & regs.ERROR_BITS["BARRIER_STEP"], f"tile {odd}: ERROR {error:#x} without BARRIER_STEP")
+
+    await env.recover(env.random.randrange(1 << 16))
+    await env.clear_counters()
+    env.set_tiles([odd], check=True)
+    env.check_events_partial(expected, since)
+    since = env.mark()
+    links = env.link_events()
+    results = await env.run_steps(plan.spikes(3))
+    await check_run(env, results, since, links)
+    env.finish()
