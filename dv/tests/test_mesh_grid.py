@@ -66,6 +66,20 @@ async def grid_multicast_hot(dut):
     env.finish()
 
 
+@cocotb.test()
+async def grid_broadcast_storm(dut):
+    """Every tile spikes on lists of broadcast records in every step, with
+    slow event ports everywhere, so every buffer fills and the markers
+    queue behind full links."""
+    env = MeshGridEnv(dut)
+    await env.start(step=0x7FFE)
+    plan = TrafficPlan(env, neurons=24, longest=3, kinds={"broadcast": 6, "multicast": 1})
+    await plan.load()
+    env.random_stalls(spike=(0, 40), event=(100, 200), phase=(0, 10))
+    await run_and_check(env, plan.spikes(6, most=14, quiet=0.0))
+    env.finish()
+
+
 # ============================================================================
 # Slow tile
 # ============================================================================
