@@ -224,6 +224,7 @@ module pb_mesh_regs
   // ==========================================================================
   // APB handshake
   // ==========================================================================
+  logic                               pready_q;
   logic                               pslverr_q;
   logic            [            31:0] prdata_q;
   logic                               ctrl_write_q;
@@ -294,6 +295,15 @@ module pb_mesh_regs
   assign table_start = apb_setup && setup_table;
   assign table_done  = table_we_q ? table_req_q && inject_regs_gnt : inject_regs_rvalid;
 
+  // PREADY is a flop, set for the access phase that follows a register setup
+  // phase, an unseen access phase or a table completion. It is high only in
+  // an access phase because the master holds PSEL and PENABLE from every
+  // setup phase until PREADY.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pready_q <= 1'b0;
+    else pready_q <= (apb_decode && !table_start) || (table_wait_q && table_done);
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       table_wait_q <= 1'b0;
@@ -346,10 +356,10 @@ module pb_mesh_regs
     else if (table_wait_q && inject_regs_rvalid) prdata_q <= table_rdata;
   end
 
-  assign s_apb_pready  = apb_access && live_q && !table_wait_q;
+  assign s_apb_pready  = pready_q;
   assign s_apb_prdata  = prdata_q;
   assign s_apb_pslverr = pslverr_q;
-  assign apb_write     = apb_access && s_apb_pready && !pslverr_q;
+  assign apb_write     = apb_access && pready_q && !pslverr_q;
 
   // ==========================================================================
   // Control

@@ -143,6 +143,10 @@ module pb_mesh_regs_chk
   a_ready_only_in_access :
   assert property (s_apb_pready |-> access);
 
+  // PREADY comes from a flop that is set for one access phase at a time
+  a_ready_one_cycle :
+  assert property (s_apb_pready |=> !s_apb_pready);
+
   a_not_ready_in_reset :
   assert property (disable iff (1'b0) !rst_n ##1 !rst_n |-> !s_apb_pready);
 
