@@ -2,6 +2,8 @@
 # mesh_regs.py : mesh router register map and APB helpers
 # ============================================================================
 
+from cocotb.triggers import Lock
+
 # ============================================================================
 # Registers
 # ============================================================================
@@ -132,6 +134,26 @@ def status_field(value, shift, width=5):
 # ============================================================================
 # APB helpers on a cocotbext-apb ApbMaster
 # ============================================================================
+class SerialApb:
+    """An ApbMaster shared by several coroutines, one access at a time.
+
+    The master's read can hand its result to another coroutine's read that
+    runs at the same time, and then waits for ever without advancing time,
+    so every access goes through a lock."""
+
+    def __init__(self, master):
+        self.master = master
+        self.lock = Lock()
+
+    async def read(self, address, error_expected=False):
+        async with self.lock:
+            return await self.master.read(address, error_expected=error_expected)
+
+    async def write(self, address, value, error_expected=False):
+        async with self.lock:
+            await self.master.write(address, value, error_expected=error_expected)
+
+
 def as_int(data):
     return int.from_bytes(data, "little") if isinstance(data, (bytes, bytearray)) else int(data)
 

@@ -492,12 +492,13 @@ class MeshRouterEnv:
             getattr(dut, name).value = 0
         Clock(dut.clk, CLOCK_NS, unit="ns").start()
 
-        self.apb = ApbMaster(ApbBus.from_prefix(dut, "s_apb"), dut.clk)
-        self.apb.return_int = True
+        master = ApbMaster(ApbBus.from_prefix(dut, "s_apb"), dut.clk)
+        master.return_int = True
+        self.apb = regs.SerialApb(master)
         self.spikes = AxiStreamSource(
             AxiStreamBus.from_prefix(dut, "s_axis_spk"), dut.clk, reset=dut.rst_n, reset_active_level=False
         )
-        for driver_log in (self.apb.log, self.spikes.log):
+        for driver_log in (master.log, self.spikes.log):
             driver_log.setLevel(logging.WARNING)
 
         self.links = [LinkModel(self, port) for port in LINKS]

@@ -2,8 +2,10 @@
 # test_mesh_router.py : one-router tests of the mesh spike router
 # ============================================================================
 
+import random
+
 import cocotb
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import Event, FallingEdge, RisingEdge
 
 import dv.model.pb_mesh_model as mm
 from dv.model.pb_mesh_model import EAST, LINKS, LOCAL, NORTH, PORT_NAMES, SOUTH, SUBTREE, WEST
@@ -357,6 +359,46 @@ async def random_run(dut, steps, stalled, position=CENTRE, mesh=(8, 8)):
         beats = [rng.randrange(48) for _ in range(rng.randint(0, 24))]
         env.plan((env.model.step + k) & mm.STEP_MASK, beats)
     await env.run_steps(steps, lambda link, step: link_events(rng, env, link, step, rng.randint(0, 12)))
+    await finish(env)
+
+
+async def table_traffic(env, entries, records, stop):
+    """APB reads of the tables in use and writes of entries nobody uses."""
+    rng = random.Random(env.random.random())
+    used = sorted(records)
+    while not stop.is_set():
+        kind = rng.random()
+        if kind < 0.3:
+            neuron = rng.choice(sorted(entries))
+            value = await regs.read_neuron(env.apb, neuron)
+            env.check(value == entries[neuron], f"NEURON[{neuron}] reads {value} in traffic, written {entries[neuron]}")
+        elif kind < 0.6:
+            index = rng.choice(used)
+            value = await regs.read_record(env.apb, index)
+            env.check(value == records[index], f"RECORD[{index}] reads {value} in traffic, written {records[index]}")
+        elif kind < 0.8:
+            await env.write_neuron(rng.randrange(1024, mm.NUM_NEURONS), rng.randrange(4096), rng.randrange(256))
+        else:
+            index = rng.randrange(mm.NUM_RECORDS)
+            if index not in records:
+                await env.write_record(index, rng.getrandbits(64), rng.randrange(4096))
+
+
+@cocotb.test()
+async def mesh_table_access_in_traffic(dut):
+    env = MeshRouterEnv(dut, *CENTRE)
+    rng = env.random
+    await env.start(step=rng.randrange(1 << 16))
+    entries, records = random_tables(rng, env.model, range(32), max_count=16)
+    await env.load_tables(entries, records)
+    env.set_stalls(events=0.1, link_hold=0.1)
+    for k in range(8):
+        env.plan((env.model.step + k) & mm.STEP_MASK, [rng.randrange(32) for _ in range(rng.randint(10, 30))])
+    stop = Event()
+    traffic = cocotb.start_soon(table_traffic(env, entries, records, stop))
+    await env.run_steps(8, lambda link, step: link_events(rng, env, link, step, rng.randint(0, 8)))
+    stop.set()
+    await traffic
     await finish(env)
 
 
