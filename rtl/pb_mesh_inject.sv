@@ -286,16 +286,19 @@ module pb_mesh_inject
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) lookup_marker_s1 <= 1'b0;
+    else if (lookup_issue_s0) lookup_marker_s1 <= queue_head_s0.marker;
+  end
+
   always_ff @(posedge clk) begin
-    if (lookup_issue_s0) begin
-      lookup_marker_s1 <= queue_head_s0.marker;
-      lookup_step_s1   <= queue_head_s0.step;
-    end
+    if (lookup_issue_s0) lookup_step_s1 <= queue_head_s0.step;
   end
 
   // Read data lasts one cycle, so an entry that has to wait is kept here
-  always_ff @(posedge clk) begin
-    if (lookup_fresh_s1)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) lookup_held_s1 <= '0;
+    else if (lookup_fresh_s1)
       lookup_held_s1 <= pb_mesh_neuron_entry_t'(neuron_rdata[NEURON_ENTRY_W-1:0]);
   end
 
@@ -377,16 +380,21 @@ module pb_mesh_inject
   // Flit build (s2)
   // ==========================================================================
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) slot_valid_s2 <= 1'b0;
-    else slot_valid_s2 <= slot_valid_s1;
+    if (!rst_n) begin
+      slot_valid_s2  <= 1'b0;
+      slot_marker_s2 <= 1'b0;
+      slot_pair_s2   <= 1'b0;
+    end else begin
+      slot_valid_s2 <= slot_valid_s1;
+      if (slot_valid_s1) begin
+        slot_marker_s2 <= lookup_marker_go_s1;
+        slot_pair_s2   <= record_index_s1[MACRO_AW];
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
-    if (slot_valid_s1) begin
-      slot_marker_s2 <= lookup_marker_go_s1;
-      slot_pair_s2   <= record_index_s1[MACRO_AW];
-      slot_step_s2   <= slot_step_s1;
-    end
+    if (slot_valid_s1) slot_step_s2 <= slot_step_s1;
   end
 
   assign record_s2       = pb_mesh_record_t'(record_word[slot_pair_s2]);
@@ -443,8 +451,11 @@ module pb_mesh_inject
     else table_read_q <= inject_regs_gnt && !regs_inject_we;
   end
 
-  always_ff @(posedge clk) begin
-    if (inject_regs_gnt) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_record_q <= 1'b0;
+      table_pair_q   <= 1'b0;
+    end else if (inject_regs_gnt) begin
       table_record_q <= regs_inject_record;
       table_pair_q   <= regs_inject_addr[MACRO_AW];
     end

@@ -319,15 +319,24 @@ module pb_mesh_regs
     if (setup_record) setup_table_wdata = {s_apb_pwdata[AXON_W-1:0], staging_q};
   end
 
-  always_ff @(posedge clk) begin
-    if (table_start) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_we_q     <= 1'b0;
+      table_record_q <= 1'b0;
+      table_part_q   <= PART_MASK_LO;
+      table_addr_q   <= '0;
+    end else if (table_start) begin
       table_we_q <= s_apb_pwrite;
       table_record_q <= setup_record;
       table_part_q <= setup_part;
       table_addr_q   <= setup_record ? setup_word[RECORD_PART_W+:RECORD_IDX_W]
                                      : RECORD_IDX_W'(setup_word[NEURON_W-1:0]);
-      table_wdata_q <= setup_table_wdata;
     end
+  end
+
+  // Write data is read only under a grant, so it needs no reset
+  always_ff @(posedge clk) begin
+    if (table_start) table_wdata_q <= setup_table_wdata;
   end
 
   assign regs_inject_req    = table_req_q;
@@ -351,8 +360,9 @@ module pb_mesh_regs
 
   // Register reads are decoded in the setup phase and table reads land when
   // the data returns, so PRDATA is always a flop.
-  always_ff @(posedge clk) begin
-    if (apb_decode) prdata_q <= (setup_read && !setup_table) ? setup_rdata : '0;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) prdata_q <= '0;
+    else if (apb_decode) prdata_q <= (setup_read && !setup_table) ? setup_rdata : '0;
     else if (table_wait_q && inject_regs_rvalid) prdata_q <= table_rdata;
   end
 
