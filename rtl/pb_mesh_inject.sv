@@ -136,8 +136,9 @@ module pb_mesh_inject
 
   logic                                       slot_valid_s2;
   logic                                       slot_marker_s2;
-  logic                                       slot_pair_s2;
+  logic                  [         PAIRS-1:0] slot_pair_s2;
   logic                  [        STEP_W-1:0] slot_step_s2;
+  logic                  [      RECORD_W-1:0] record_data_s2;
   pb_mesh_record_t                            record_s2;
   logic                  [    MESH_TILES-1:0] record_mask_s2;
   logic                                       record_event_s2;
@@ -147,6 +148,12 @@ module pb_mesh_inject
   logic                                       flit_push_s2;
 
   pb_mesh_flit_t                              flit_head_s3;
+  pb_mesh_flit_t                              flit_spare_s3;
+  logic                                       flit_head_valid_s3;
+  logic                                       flit_spare_valid_s3;
+  logic                                       flit_head_open_s3;
+  logic                                       flit_head_shift_s3;
+  logic                                       flit_spare_open_s3;
   logic                                       flit_pop_s3;
   logic                                       flit_take_s3;
   // The read slot count keeps the queue from filling past its depth
@@ -155,6 +162,7 @@ module pb_mesh_inject
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                       flit_empty_s3;
   logic                  [  FLIT_COUNT_W-1:0] flit_count_s3;
+  logic                  [  FLIT_COUNT_W-1:0] flit_count_next_s3;
 
   logic                                       neuron_ce;
   logic                                       neuron_we;
@@ -164,6 +172,8 @@ module pb_mesh_inject
   /* verilator lint_off UNUSEDSIGNAL */
   logic                  [       MACRO_W-1:0] neuron_rdata;
 
+  logic                  [         PAIRS-1:0] record_regs_hit;
+  logic                  [         PAIRS-1:0] record_walk_hit;
   logic                  [         PAIRS-1:0] record_ce;
   logic                  [         PAIRS-1:0] record_we;
   logic                  [      MACRO_AW-1:0] record_addr         [PAIRS];
@@ -171,9 +181,9 @@ module pb_mesh_inject
   /* verilator lint_on UNUSEDSIGNAL */
   logic                  [      RECORD_W-1:0] record_word         [PAIRS];
 
-  logic                                       table_read_q;
-  logic                                       table_record_q;
-  logic                                       table_pair_q;
+  logic                                       table_neuron_q;
+  logic                  [         PAIRS-1:0] table_pair_q;
+  logic                  [      RECORD_W-1:0] table_record_data;
 
   // ==========================================================================
   // Spike port
@@ -353,12 +363,10 @@ module pb_mesh_inject
   // Index bit 11 picks the pair. The low half holds mask [37:0], the high
   // half mask [63:38] and the axon, and a write fills both in one cycle.
   for (genvar p = 0; p < PAIRS; p++) begin : g_pair
-    logic regs_hit;
-    logic walk_hit;
-
-    assign regs_hit = inject_regs_gnt && regs_inject_record && regs_inject_addr[MACRO_AW] == 1'(p);
-    assign walk_hit = record_read_s1 && record_index_s1[MACRO_AW] == 1'(p);
-    assign record_ce[p] = regs_hit || walk_hit;
+    assign record_regs_hit[p] = inject_regs_gnt && regs_inject_record
+        && regs_inject_addr[MACRO_AW] == 1'(p);
+    assign record_walk_hit[p] = record_read_s1 && record_index_s1[MACRO_AW] == 1'(p);
+    assign record_ce[p] = record_regs_hit[p] || record_walk_hit[p];
     assign record_we[p] = inject_regs_gnt && regs_inject_we;
     assign record_addr[p] = inject_regs_gnt ? regs_inject_addr[MACRO_AW-1:0] : record_index_s1[MACRO_AW-1:0];
 
@@ -379,16 +387,19 @@ module pb_mesh_inject
   // ==========================================================================
   // Flit build (s2)
   // ==========================================================================
+  // The pair flags are one-hot for a record and zero for a marker, so one
+  // AND-OR picks the read data and clears a marker's mask and axon, and the
+  // marker flag is left with a few control loads.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_valid_s2  <= 1'b0;
       slot_marker_s2 <= 1'b0;
-      slot_pair_s2   <= 1'b0;
+      slot_pair_s2   <= '0;
     end else begin
       slot_valid_s2 <= slot_valid_s1;
       if (slot_valid_s1) begin
         slot_marker_s2 <= lookup_marker_go_s1;
-        slot_pair_s2   <= record_index_s1[MACRO_AW];
+        slot_pair_s2   <= record_walk_hit;
       end
     end
   end
@@ -397,23 +408,24 @@ module pb_mesh_inject
     if (slot_valid_s1) slot_step_s2 <= slot_step_s1;
   end
 
-  assign record_s2       = pb_mesh_record_t'(record_word[slot_pair_s2]);
+  always_comb begin
+    record_data_s2 = '0;
+    for (int p = 0; p < PAIRS; p++) begin
+      record_data_s2 = record_data_s2 | (record_word[p] & {RECORD_W{slot_pair_s2[p]}});
+    end
+  end
+
+  assign record_s2       = pb_mesh_record_t'(record_data_s2);
   assign record_mask_s2  = record_s2.mask & MASK_IN_RANGE;
   assign record_event_s2 = slot_valid_s2 && !slot_marker_s2 && !regs_ctrl_flush;
   assign record_range_s2 = record_event_s2 && (record_s2.mask & ~MASK_IN_RANGE) != '0;
   assign record_empty_s2 = record_event_s2 && record_mask_s2 == '0;
 
   always_comb begin
-    if (slot_marker_s2) begin
-      flit_s2.mask = '0;
-      flit_s2.axon = '0;
-      flit_s2.kind = FLIT_MARKER;
-    end else begin
-      flit_s2.mask = record_mask_s2;
-      flit_s2.axon = record_s2.axon;
-      flit_s2.kind = FLIT_EVENT;
-    end
+    flit_s2.mask = record_mask_s2;
+    flit_s2.axon = record_s2.axon;
     flit_s2.step = slot_step_s2;
+    flit_s2.kind = slot_marker_s2 ? FLIT_MARKER : FLIT_EVENT;
   end
 
   assign flit_push_s2 = slot_valid_s2 && !regs_ctrl_flush && (slot_marker_s2 || !record_empty_s2);
@@ -421,49 +433,73 @@ module pb_mesh_inject
   // ==========================================================================
   // Flit queue (s3)
   // ==========================================================================
+  // The queue is a head register and a spare behind it, so the local input
+  // is driven from flops. A flit slot loads its data before the empty-mask
+  // check is known, and only the valid flags wait for that check, so the
+  // wide load enables depend on flops alone.
+  assign flit_empty_s3 = !flit_head_valid_s3;
+  assign flit_full_s3 = flit_spare_valid_s3;
+  assign flit_count_s3 = FLIT_COUNT_W'(flit_head_valid_s3) + FLIT_COUNT_W'(flit_spare_valid_s3);
+
   // The head is offered until taken. FLUSH withdraws it and drains the queue.
-  assign inject_input_valid = !flit_empty_s3 && !regs_ctrl_flush;
+  assign inject_input_valid = flit_head_valid_s3 && !regs_ctrl_flush;
   assign inject_input_flit = flit_head_s3;
   assign flit_take_s3 = inject_input_valid && input_inject_ready;
-  assign flit_pop_s3 = flit_take_s3 || (regs_ctrl_flush && !flit_empty_s3);
+  assign flit_pop_s3 = flit_take_s3 || (regs_ctrl_flush && flit_head_valid_s3);
   assign marker_taken = flit_take_s3 && flit_head_s3.kind == FLIT_MARKER;
 
-  pb_fifo #(
-      .WIDTH(FLIT_W),
-      .DEPTH(FLIT_QUEUE_DEPTH)
-  ) u_flit_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (flit_push_s2),
-      .push_data(flit_s2),
-      .full     (flit_full_s3),
-      .pop      (flit_pop_s3),
-      .pop_data (flit_head_s3),
-      .empty    (flit_empty_s3),
-      .count    (flit_count_s3)
-  );
+  // A new flit goes to the head when the head is free after this cycle and
+  // to the spare when the head stays or moves up from the spare
+  assign flit_head_shift_s3 = flit_pop_s3 && flit_spare_valid_s3;
+  assign flit_head_open_s3 = (flit_empty_s3 || flit_pop_s3) && !flit_spare_valid_s3;
+  assign flit_spare_open_s3 = flit_head_valid_s3 && (flit_pop_s3 == flit_spare_valid_s3);
 
-  // ==========================================================================
-  // Table read data
-  // ==========================================================================
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) table_read_q <= 1'b0;
-    else table_read_q <= inject_regs_gnt && !regs_inject_we;
+  always_comb begin
+    flit_count_next_s3 = flit_count_s3;
+    if (flit_push_s2 && !flit_pop_s3) flit_count_next_s3 = flit_count_s3 + FLIT_COUNT_W'(1);
+    if (flit_pop_s3 && !flit_push_s2) flit_count_next_s3 = flit_count_s3 - FLIT_COUNT_W'(1);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      table_record_q <= 1'b0;
-      table_pair_q   <= 1'b0;
-    end else if (inject_regs_gnt) begin
-      table_record_q <= regs_inject_record;
-      table_pair_q   <= regs_inject_addr[MACRO_AW];
+      flit_head_valid_s3  <= 1'b0;
+      flit_spare_valid_s3 <= 1'b0;
+    end else if (flit_push_s2 || flit_pop_s3) begin
+      flit_head_valid_s3  <= flit_count_next_s3 != '0;
+      flit_spare_valid_s3 <= flit_count_next_s3 == FLIT_COUNT_W'(FLIT_QUEUE_DEPTH);
     end
   end
 
-  assign inject_regs_rvalid = table_read_q;
-  assign inject_regs_rdata  = table_record_q ? record_word[table_pair_q]
-                                             : RECORD_W'(neuron_rdata[NEURON_ENTRY_W-1:0]);
+  always_ff @(posedge clk) begin
+    if (flit_head_shift_s3) flit_head_s3 <= flit_spare_s3;
+    else if (slot_valid_s2 && flit_head_open_s3) flit_head_s3 <= flit_s2;
+    if (slot_valid_s2 && flit_spare_open_s3) flit_spare_s3 <= flit_s2;
+  end
+
+  // ==========================================================================
+  // Table read data
+  // ==========================================================================
+  // One-hot source flags zero the read data outside a table read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_neuron_q <= 1'b0;
+      table_pair_q   <= '0;
+    end else begin
+      table_neuron_q <= inject_regs_gnt && !regs_inject_record && !regs_inject_we;
+      table_pair_q   <= record_regs_hit & ~record_we;
+    end
+  end
+
+  always_comb begin
+    table_record_data = '0;
+    for (int p = 0; p < PAIRS; p++) begin
+      table_record_data = table_record_data | (record_word[p] & {RECORD_W{table_pair_q[p]}});
+    end
+  end
+
+  assign inject_regs_rvalid = table_neuron_q || table_pair_q != '0;
+  assign inject_regs_rdata  = table_record_data
+      | (RECORD_W'(neuron_rdata[NEURON_ENTRY_W-1:0]) & {RECORD_W{table_neuron_q}});
 
   // ==========================================================================
   // Event pulses

@@ -127,10 +127,17 @@ bind pb_mesh_inject pb_mesh_inject_chk #(
     .lookup_first_s1              (lookup_first_s1),
     .lookup_marker_go_s1          (lookup_marker_go_s1),
     .walk_busy_s1                 (walk_busy_s1),
+    .slot_valid_s2                (slot_valid_s2),
+    .slot_marker_s2               (slot_marker_s2),
+    .slot_pair_s2                 (slot_pair_s2),
     .flit_push_s2                 (flit_push_s2),
     .flit_pop_s3                  (flit_pop_s3),
     .flit_full_s3                 (flit_full_s3),
-    .flit_empty_s3                (flit_empty_s3)
+    .flit_empty_s3                (flit_empty_s3),
+    .flit_head_valid_s3           (flit_head_valid_s3),
+    .flit_spare_valid_s3          (flit_spare_valid_s3),
+    .table_neuron_q               (table_neuron_q),
+    .table_pair_q                 (table_pair_q)
 );
 
 bind pb_mesh_regs pb_mesh_regs_chk #(

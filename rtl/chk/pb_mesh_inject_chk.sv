@@ -60,10 +60,17 @@ module pb_mesh_inject_chk
     input logic                lookup_first_s1,
     input logic                lookup_marker_go_s1,
     input logic                walk_busy_s1,
+    input logic                slot_valid_s2,
+    input logic                slot_marker_s2,
+    input logic [   PAIRS-1:0] slot_pair_s2,
     input logic                flit_push_s2,
     input logic                flit_pop_s3,
     input logic                flit_full_s3,
-    input logic                flit_empty_s3
+    input logic                flit_empty_s3,
+    input logic                flit_head_valid_s3,
+    input logic                flit_spare_valid_s3,
+    input logic                table_neuron_q,
+    input logic [   PAIRS-1:0] table_pair_q
 );
 
   default clocking @(posedge clk);
@@ -140,6 +147,19 @@ module pb_mesh_inject_chk
 
   a_flush_stops_intake :
   assert property (regs_ctrl_flush |-> !queue_push && !flit_push_s2);
+
+  a_spare_behind_head :
+  assert property (flit_spare_valid_s3 |-> flit_head_valid_s3);
+
+  // The pair flags pick the record data and clear it for a marker
+  a_pair_for_record :
+  assert property (slot_valid_s2 && !slot_marker_s2 |-> $onehot(slot_pair_s2));
+
+  a_no_pair_for_marker :
+  assert property (slot_valid_s2 && slot_marker_s2 |-> slot_pair_s2 == '0);
+
+  a_table_read_one_source :
+  assert property ($onehot0({table_neuron_q, table_pair_q}));
 
   // ==========================================================================
   // Macros
