@@ -46,6 +46,7 @@ module pb_mesh_barrier
     output logic [NUM_PORTS-1:0] barrier_switch_marker_req,
     input  logic [NUM_PORTS-1:0] switch_barrier_marker_sent,
     input  logic                 eject_barrier_marker,
+    input  logic [   STEP_W-1:0] eject_barrier_marker_step,
     output logic                 barrier_input_release
 );
 
@@ -87,6 +88,7 @@ module pb_mesh_barrier
   logic             [NUM_PORTS-1:0] seen;
   logic             [NUM_PORTS-1:0] feeders_seen;
   logic             [NUM_PORTS-1:0] issued_q;
+  logic                             local_marker;
   logic                             local_sent_q;
   logic             [NUM_PORTS-1:0] sent;
   logic             [NUM_PORTS-1:0] marker_req_q;
@@ -192,6 +194,10 @@ module pb_mesh_barrier
   assign seen = input_barrier_seen | {1'b0, switch_edge};
   assign sent = {local_sent_q, issued_q[NUM_LINKS-1:0] | switch_edge};
 
+  // A marker left in the ejection queue by a STEP write is consumed there but
+  // must not stand in for the marker of the new step
+  assign local_marker = eject_barrier_marker && (eject_barrier_marker_step == step_q);
+
   assign complete = &sent;
   assign flags_clear = complete || regs_barrier_step_write || regs_ctrl_flush;
 
@@ -217,7 +223,7 @@ module pb_mesh_barrier
         local_sent_q <= 1'b0;
       end else begin
         issued_q <= issued_q | switch_barrier_marker_sent;
-        if (eject_barrier_marker) local_sent_q <= 1'b1;
+        if (local_marker) local_sent_q <= 1'b1;
       end
     end
   end

@@ -22,12 +22,13 @@ module pb_mesh_eject
     output logic [STREAM_W-1:0] m_axis_evt_tdata,
 
     // Control and status
-    input  logic regs_ctrl_tile_en,
-    input  logic regs_ctrl_flush,
-    output logic eject_barrier_marker,
-    output logic eject_regs_event,
-    output logic eject_regs_sink,
-    output logic eject_idle
+    input  logic              regs_ctrl_tile_en,
+    input  logic              regs_ctrl_flush,
+    output logic              eject_barrier_marker,
+    output logic [STEP_W-1:0] eject_barrier_marker_step,
+    output logic              eject_regs_event,
+    output logic              eject_regs_sink,
+    output logic              eject_idle
 );
 
   localparam int unsigned PtrW = $clog2(EJECT_DEPTH);
@@ -174,6 +175,7 @@ module pb_mesh_eject
   // Status
   // ==========================================================================
   assign eject_barrier_marker = head_take && !head_is_event;
+  assign eject_barrier_marker_step = head_entry.step;
   assign eject_regs_event = port_fire;
   assign eject_regs_sink = (head_take && head_is_event && !regs_ctrl_tile_en) || port_withdraw;
   assign eject_idle = queue_empty && !port_valid_q;

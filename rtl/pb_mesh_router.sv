@@ -130,6 +130,7 @@ module pb_mesh_router
   logic                                             switch_eject_valid;
   pb_mesh_flit_t                                    switch_eject_flit;
   logic                                             eject_barrier_marker;
+  logic          [      STEP_W-1:0]                 eject_barrier_marker_step;
   logic                                             eject_regs_event;
   logic                                             eject_regs_sink;
   logic                                             eject_idle;
@@ -300,20 +301,21 @@ module pb_mesh_router
   // Ejection
   // ==========================================================================
   pb_mesh_eject u_eject (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .switch_eject_valid  (switch_eject_valid),
-      .switch_eject_flit   (switch_eject_flit),
-      .eject_switch_ready  (eject_switch_ready),
-      .m_axis_evt_tvalid   (m_axis_evt_tvalid),
-      .m_axis_evt_tready   (m_axis_evt_tready),
-      .m_axis_evt_tdata    (m_axis_evt_tdata),
-      .regs_ctrl_tile_en   (regs_ctrl_tile_en),
-      .regs_ctrl_flush     (regs_ctrl_flush),
-      .eject_barrier_marker(eject_barrier_marker),
-      .eject_regs_event    (eject_regs_event),
-      .eject_regs_sink     (eject_regs_sink),
-      .eject_idle          (eject_idle)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .switch_eject_valid       (switch_eject_valid),
+      .switch_eject_flit        (switch_eject_flit),
+      .eject_switch_ready       (eject_switch_ready),
+      .m_axis_evt_tvalid        (m_axis_evt_tvalid),
+      .m_axis_evt_tready        (m_axis_evt_tready),
+      .m_axis_evt_tdata         (m_axis_evt_tdata),
+      .regs_ctrl_tile_en        (regs_ctrl_tile_en),
+      .regs_ctrl_flush          (regs_ctrl_flush),
+      .eject_barrier_marker     (eject_barrier_marker),
+      .eject_barrier_marker_step(eject_barrier_marker_step),
+      .eject_regs_event         (eject_regs_event),
+      .eject_regs_sink          (eject_regs_sink),
+      .eject_idle               (eject_idle)
   );
 
   // ==========================================================================
@@ -349,6 +351,7 @@ module pb_mesh_router
       .barrier_switch_marker_req     (barrier_switch_marker_req),
       .switch_barrier_marker_sent    (switch_barrier_marker_sent),
       .eject_barrier_marker          (eject_barrier_marker),
+      .eject_barrier_marker_step     (eject_barrier_marker_step),
       .barrier_input_release         (barrier_input_release)
   );
 

@@ -41,6 +41,7 @@ module pb_mesh_barrier_chk
     input logic [NUM_PORTS-1:0] barrier_switch_marker_req,
     input logic [NUM_PORTS-1:0] switch_barrier_marker_sent,
     input logic                 eject_barrier_marker,
+    input logic [   STEP_W-1:0] eject_barrier_marker_step,
     input logic                 barrier_input_release,
 
     input logic step_start
@@ -242,8 +243,14 @@ module pb_mesh_barrier_chk
   assert property ($rose(
       barrier_regs_sent[PORT_LOCAL]
   ) |-> $past(
-      eject_barrier_marker && (sent_once_q[PORT_LOCAL] || switch_barrier_marker_sent[PORT_LOCAL])
+      eject_barrier_marker && eject_barrier_marker_step == barrier_step
+      && (sent_once_q[PORT_LOCAL] || switch_barrier_marker_sent[PORT_LOCAL])
   ));
+
+  // A marker of another step, left behind by a STEP write, is ignored
+  a_stale_marker_ignored :
+  assert property (eject_barrier_marker && eject_barrier_marker_step != barrier_step
+      && !barrier_regs_sent[PORT_LOCAL] |=> !barrier_regs_sent[PORT_LOCAL]);
 
   // ==========================================================================
   // Completion

@@ -3,21 +3,22 @@
 // ============================================================================
 
 bind pb_mesh_eject pb_mesh_eject_chk u_pb_mesh_eject_chk (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .switch_eject_valid  (switch_eject_valid),
-    .switch_eject_flit   (switch_eject_flit),
-    .eject_switch_ready  (eject_switch_ready),
-    .m_axis_evt_tvalid   (m_axis_evt_tvalid),
-    .m_axis_evt_tready   (m_axis_evt_tready),
-    .m_axis_evt_tdata    (m_axis_evt_tdata),
-    .regs_ctrl_tile_en   (regs_ctrl_tile_en),
-    .regs_ctrl_flush     (regs_ctrl_flush),
-    .eject_barrier_marker(eject_barrier_marker),
-    .eject_regs_event    (eject_regs_event),
-    .eject_regs_sink     (eject_regs_sink),
-    .eject_idle          (eject_idle),
-    .queue_count_q       (queue_count_q)
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .switch_eject_valid       (switch_eject_valid),
+    .switch_eject_flit        (switch_eject_flit),
+    .eject_switch_ready       (eject_switch_ready),
+    .m_axis_evt_tvalid        (m_axis_evt_tvalid),
+    .m_axis_evt_tready        (m_axis_evt_tready),
+    .m_axis_evt_tdata         (m_axis_evt_tdata),
+    .regs_ctrl_tile_en        (regs_ctrl_tile_en),
+    .regs_ctrl_flush          (regs_ctrl_flush),
+    .eject_barrier_marker     (eject_barrier_marker),
+    .eject_barrier_marker_step(eject_barrier_marker_step),
+    .eject_regs_event         (eject_regs_event),
+    .eject_regs_sink          (eject_regs_sink),
+    .eject_idle               (eject_idle),
+    .queue_count_q            (queue_count_q)
 );
 
 bind pb_mesh_barrier pb_mesh_barrier_chk u_pb_mesh_barrier_chk (
@@ -50,6 +51,7 @@ bind pb_mesh_barrier pb_mesh_barrier_chk u_pb_mesh_barrier_chk (
     .barrier_switch_marker_req     (barrier_switch_marker_req),
     .switch_barrier_marker_sent    (switch_barrier_marker_sent),
     .eject_barrier_marker          (eject_barrier_marker),
+    .eject_barrier_marker_step     (eject_barrier_marker_step),
     .barrier_input_release         (barrier_input_release),
     .step_start                    (step_start)
 );

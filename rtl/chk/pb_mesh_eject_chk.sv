@@ -23,12 +23,13 @@ module pb_mesh_eject_chk
     input logic                m_axis_evt_tready,
     input logic [STREAM_W-1:0] m_axis_evt_tdata,
 
-    input logic regs_ctrl_tile_en,
-    input logic regs_ctrl_flush,
-    input logic eject_barrier_marker,
-    input logic eject_regs_event,
-    input logic eject_regs_sink,
-    input logic eject_idle,
+    input logic              regs_ctrl_tile_en,
+    input logic              regs_ctrl_flush,
+    input logic              eject_barrier_marker,
+    input logic [STEP_W-1:0] eject_barrier_marker_step,
+    input logic              eject_regs_event,
+    input logic              eject_regs_sink,
+    input logic              eject_idle,
 
     input logic [CountW-1:0] queue_count_q
 );
@@ -89,15 +90,16 @@ module pb_mesh_eject_chk
   // sunk event leave from the front, the beat first when two leave together.
   // A flit can leave in the cycle it arrives, so the incoming flit is placed
   // behind the held ones before the front is read.
-  held_entry_t                   held_q           [  HeldDepth];
-  held_entry_t                   held_view        [HeldDepth+1];
-  logic              [HeldW-1:0] held_count_q;
-  pb_mesh_kind_e                 held_second_kind;
-  held_entry_t                   incoming;
-  logic              [HeldW-1:0] held_leave;
-  logic                          held_push;
-  logic              [HeldW-1:0] held_count_next;
-  pb_mesh_evt_beat_t             port_beat;
+  held_entry_t                    held_q           [  HeldDepth];
+  held_entry_t                    held_view        [HeldDepth+1];
+  logic              [ HeldW-1:0] held_count_q;
+  pb_mesh_kind_e                  held_second_kind;
+  logic              [STEP_W-1:0] held_second_step;
+  held_entry_t                    incoming;
+  logic              [ HeldW-1:0] held_leave;
+  logic                           held_push;
+  logic              [ HeldW-1:0] held_count_next;
+  pb_mesh_evt_beat_t              port_beat;
 
   assign incoming = '{
           kind: switch_eject_flit.kind,
@@ -117,6 +119,7 @@ module pb_mesh_eject_chk
   end
 
   assign held_second_kind = eject_regs_event ? held_view[1].kind : held_view[0].kind;
+  assign held_second_step = eject_regs_event ? held_view[1].step : held_view[0].step;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -148,7 +151,8 @@ module pb_mesh_eject_chk
       && port_beat.tag == held_q[0].step && port_beat.axon == held_q[0].axon);
 
   a_marker_in_order :
-  assert property (eject_barrier_marker |-> held_second_kind == FLIT_MARKER);
+  assert property (eject_barrier_marker |-> held_second_kind == FLIT_MARKER
+      && eject_barrier_marker_step == held_second_step);
 
   a_sink_in_order :
   assert property (eject_regs_sink |-> held_second_kind == FLIT_EVENT);
