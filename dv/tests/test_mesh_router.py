@@ -23,6 +23,14 @@ ROW = (4, 1)
 # ============================================================================
 # Stimulus
 # ============================================================================
+def source_axon(rng, source):
+    """A random axon whose top bits name the input it enters by.
+
+    The event port shows only the axon and the step, so copies from two
+    inputs must differ there to be told apart."""
+    return source << 9 | rng.randrange(1 << 9)
+
+
 def tiles_of(mask):
     return [bit for bit in range(mm.MESH_TILES) if mask >> bit & 1]
 
@@ -69,12 +77,13 @@ def random_tables(rng, model, neurons, max_count=8):
         for offset in range(count):
             index = (base + offset) % mm.NUM_RECORDS
             if index not in records:
-                records[index] = (record_mask(rng, model, in_range), rng.randrange(1 << 12))
+                records[index] = (record_mask(rng, model, in_range), source_axon(rng, LOCAL))
     return entries, records
 
 
 def link_events(rng, env, link, step, count):
-    return [mm.event_flit(rng.randrange(1 << 12), step, link_mask(rng, env.model, link.port)) for _ in range(count)]
+    return [mm.event_flit(source_axon(rng, link.port), step, link_mask(rng, env.model, link.port))
+            for _ in range(count)]
 
 
 async def start(dut, position=CENTRE, mesh=(8, 8), step=0):
@@ -148,9 +157,9 @@ async def mesh_link_to_each_output(dut):
         for output in SUBTREE[link.port]:
             for _ in range(3):
                 mask = pick_mask(rng, env.model.regions[output])
-                link.send(mm.event_flit(rng.randrange(4096), 0, mask))
+                link.send(mm.event_flit(source_axon(rng, link.port), 0, mask))
         for _ in range(4):
-            link.send(mm.event_flit(rng.randrange(4096), 0, link_mask(rng, env.model, link.port)))
+            link.send(mm.event_flit(source_axon(rng, link.port), 0, link_mask(rng, env.model, link.port)))
     await finish(env)
 
 
@@ -314,10 +323,11 @@ async def mesh_barrier_marker_full_output(dut):
     # the marker waiting behind the events
     east = env.links[EAST]
     east.hold_probability = 1.0
-    east.hold_longest = 12
+    east.hold_longest = 40
     await env.load_tables({0: (0, 40)}, {k: (pick_mask(rng, env.model.regions[EAST], 1), k) for k in range(40)})
-    env.plan(step, [0])
-    await env.run_steps(2)
+    for k in range(3):
+        env.plan(step + k, [0])
+    await env.run_steps(3)
     await finish(env)
 
 
@@ -469,7 +479,7 @@ async def mesh_tile_disabled_sinks(dut):
     await env.write_ctrl(tile_en=False)
     for link in env.live_links:
         for _ in range(6):
-            link.send(mm.event_flit(rng.randrange(4096), 0, link_mask(rng, env.model, link.port, (LOCAL,))))
+            link.send(mm.event_flit(source_axon(rng, link.port), 0, link_mask(rng, env.model, link.port, (LOCAL,))))
     await env.drain()
     await finish(env)
 
