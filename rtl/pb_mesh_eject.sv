@@ -44,6 +44,9 @@ module pb_mesh_eject
   // Declarations
   // ==========================================================================
   eject_entry_t              switch_entry;
+  logic                      incoming_valid_q;
+  eject_entry_t              incoming_entry_q;
+
   eject_entry_t              queue_head;
   logic                      queue_push;
   logic                      queue_pop;
@@ -69,20 +72,42 @@ module pb_mesh_eject
   logic                      port_load;
   logic                      port_withdraw;
 
+  logic                      marker_take;
+  logic                      event_sink;
+  logic                      event_pulse_q;
+  logic                      sink_pulse_q;
+  logic                      marker_pulse_q;
+  logic         [STEP_W-1:0] marker_step_q;
+
   // ==========================================================================
-  // Head selection
+  // Incoming register
   // ==========================================================================
-  // An empty queue hands the incoming flit straight to the head, so an event
-  // reaches tvalid in the cycle after the switch grants it.
+  // The local copy is registered before it reaches the queue, because the
+  // grant comes from the input buffers through the switch arbiters in the
+  // same cycle.
   assign switch_entry = '{
           kind: switch_eject_flit.kind,
           step: switch_eject_flit.step,
           axon: switch_eject_flit.axon
       };
 
-  assign head_bypass = queue_empty && switch_eject_valid;
-  assign head_valid = !queue_empty || switch_eject_valid;
-  assign head_entry = queue_empty ? switch_entry : queue_head;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) incoming_valid_q <= 1'b0;
+    else incoming_valid_q <= switch_eject_valid && !regs_ctrl_flush;
+  end
+
+  always_ff @(posedge clk) begin
+    if (switch_eject_valid) incoming_entry_q <= switch_entry;
+  end
+
+  // ==========================================================================
+  // Head selection
+  // ==========================================================================
+  // An empty queue hands the incoming flit straight to the head, so an event
+  // reaches tvalid two cycles after the switch grants it.
+  assign head_bypass = queue_empty && incoming_valid_q;
+  assign head_valid = !queue_empty || incoming_valid_q;
+  assign head_entry = queue_empty ? incoming_entry_q : queue_head;
   assign head_is_event = head_entry.kind == FLIT_EVENT;
 
   // Everything ahead of the head has left once the port register is empty or
@@ -98,11 +123,11 @@ module pb_mesh_eject
   // ==========================================================================
   // FLUSH clears the queue at once, drops every incoming flit and holds the
   // switch off
-  assign queue_push = switch_eject_valid && !regs_ctrl_flush && !(head_bypass && head_take);
+  assign queue_push = incoming_valid_q && !regs_ctrl_flush && !(head_bypass && head_take);
   assign queue_pop = !queue_empty && head_take;
 
   always_ff @(posedge clk) begin
-    if (queue_push) queue_mem_q[write_ptr_q] <= switch_entry;
+    if (queue_push) queue_mem_q[write_ptr_q] <= incoming_entry_q;
   end
 
   assign queue_head  = queue_mem_q[read_ptr_q];
@@ -114,6 +139,9 @@ module pb_mesh_eject
     if (queue_pop && !queue_push) queue_count_next = queue_count_q - CountW'(1);
   end
 
+  // Ready leaves room for the flit in the incoming register and for one more
+  // granted while ready is high. The grant itself is not used, to keep the
+  // switch out of this flop's cone.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_ptr_q   <= '0;
@@ -129,7 +157,7 @@ module pb_mesh_eject
       if (queue_push) write_ptr_q <= write_ptr_q + PtrW'(1);
       if (queue_pop) read_ptr_q <= read_ptr_q + PtrW'(1);
       if (queue_push != queue_pop) queue_count_q <= queue_count_next;
-      ready_q <= queue_count_next != CountW'(EJECT_DEPTH);
+      ready_q <= queue_count_next + CountW'(ready_q) < CountW'(EJECT_DEPTH);
     end
   end
 
@@ -174,10 +202,32 @@ module pb_mesh_eject
   // ==========================================================================
   // Status
   // ==========================================================================
-  assign eject_barrier_marker = head_take && !head_is_event;
-  assign eject_barrier_marker_step = head_entry.step;
-  assign eject_regs_event = port_fire;
-  assign eject_regs_sink = (head_take && head_is_event && !regs_ctrl_tile_en) || port_withdraw;
-  assign eject_idle = queue_empty && !port_valid_q;
+  // The pulses leave from flops, so the counters and the barrier see them one
+  // cycle after the port handshake or the head take.
+  assign marker_take = head_take && !head_is_event;
+  assign event_sink = (head_take && head_is_event && !regs_ctrl_tile_en) || port_withdraw;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_pulse_q  <= 1'b0;
+      sink_pulse_q   <= 1'b0;
+      marker_pulse_q <= 1'b0;
+    end else begin
+      event_pulse_q  <= port_fire;
+      sink_pulse_q   <= event_sink;
+      marker_pulse_q <= marker_take;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) marker_step_q <= '0;
+    else if (marker_take) marker_step_q <= head_entry.step;
+  end
+
+  assign eject_barrier_marker      = marker_pulse_q;
+  assign eject_barrier_marker_step = marker_step_q;
+  assign eject_regs_event          = event_pulse_q;
+  assign eject_regs_sink           = sink_pulse_q;
+  assign eject_idle                = !incoming_valid_q && queue_empty && !port_valid_q;
 
 endmodule

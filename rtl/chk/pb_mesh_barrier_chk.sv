@@ -238,13 +238,13 @@ module pb_mesh_barrier_chk
     assert property (!switch_edge[l] |-> barrier_regs_sent[l] == sent_once_q[l]);
   end
 
-  // Ejection can consume the marker in the cycle the switch hands it over
+  // The ejection pulse comes from a flop behind the ejection queue, so the
+  // switch has sent the marker at least two cycles earlier
   a_local_sent_after_issue :
   assert property ($rose(
       barrier_regs_sent[PORT_LOCAL]
   ) |-> $past(
-      eject_barrier_marker && eject_barrier_marker_step == barrier_step
-      && (sent_once_q[PORT_LOCAL] || switch_barrier_marker_sent[PORT_LOCAL])
+      eject_barrier_marker && eject_barrier_marker_step == barrier_step && sent_once_q[PORT_LOCAL]
   ));
 
   // A marker of another step, left behind by a STEP write, is ignored

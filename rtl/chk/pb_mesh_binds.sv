@@ -18,7 +18,13 @@ bind pb_mesh_eject pb_mesh_eject_chk u_pb_mesh_eject_chk (
     .eject_regs_event         (eject_regs_event),
     .eject_regs_sink          (eject_regs_sink),
     .eject_idle               (eject_idle),
-    .queue_count_q            (queue_count_q)
+    .incoming_valid_q         (incoming_valid_q),
+    .queue_count_q            (queue_count_q),
+    .queue_push               (queue_push),
+    .queue_pop                (queue_pop),
+    .port_fire                (port_fire),
+    .marker_take              (marker_take),
+    .event_sink               (event_sink)
 );
 
 bind pb_mesh_barrier pb_mesh_barrier_chk u_pb_mesh_barrier_chk (

@@ -31,11 +31,18 @@ module pb_mesh_eject_chk
     input logic              eject_regs_sink,
     input logic              eject_idle,
 
-    input logic [CountW-1:0] queue_count_q
+    input logic              incoming_valid_q,
+    input logic [CountW-1:0] queue_count_q,
+    input logic              queue_push,
+    input logic              queue_pop,
+    input logic              port_fire,
+    input logic              marker_take,
+    input logic              event_sink
 );
 
-  // The port register holds one entry beyond the queue
-  localparam int unsigned HeldDepth = EJECT_DEPTH + 1;
+  // The incoming register and the port register hold one entry each beyond
+  // the queue
+  localparam int unsigned HeldDepth = EJECT_DEPTH + 2;
   localparam int unsigned HeldW = $clog2(HeldDepth + 1);
 
   typedef struct packed {
@@ -60,7 +67,8 @@ module pb_mesh_eject_chk
   end
 
   a_quiet_after_reset :
-  assert property (after_reset_q |-> !m_axis_evt_tvalid && !eject_switch_ready);
+  assert property (after_reset_q |-> !m_axis_evt_tvalid && !eject_switch_ready
+      && !eject_barrier_marker && !eject_regs_event && !eject_regs_sink);
 
   // ==========================================================================
   // Switch side
@@ -71,25 +79,34 @@ module pb_mesh_eject_chk
   a_count_range :
   assert property (queue_count_q <= CountW'(EJECT_DEPTH));
 
-  a_ready_not_full :
-  assert property (eject_switch_ready |-> queue_count_q != CountW'(EJECT_DEPTH));
+  a_no_overflow :
+  assert property (queue_push |-> queue_count_q != CountW'(EJECT_DEPTH) || queue_pop);
 
-  // Ready returns with the first free entry
-  a_ready_follows_count :
-  assert property (rst_n && !after_reset_q && !$past(
+  a_no_underflow :
+  assert property (queue_pop |-> queue_count_q != '0);
+
+  // Ready keeps a place for the registered flit and one more grant
+  a_ready_room :
+  assert property (eject_switch_ready |-> queue_count_q + CountW'(incoming_valid_q)
+      < CountW'(EJECT_DEPTH));
+
+  // Ready is low only near full, so the switch is not held off early
+  a_ready_when_room :
+  assert property (!after_reset_q && !$past(
       regs_ctrl_flush
-  ) |-> eject_switch_ready == (queue_count_q != CountW'(EJECT_DEPTH)));
+  ) && queue_count_q < CountW'(EJECT_DEPTH - 1) |-> eject_switch_ready);
 
   a_flush_holds_switch_off :
-  assert property (regs_ctrl_flush |=> !eject_switch_ready && queue_count_q == '0);
+  assert property (regs_ctrl_flush |=> !eject_switch_ready && queue_count_q == '0
+      && !incoming_valid_q);
 
   // ==========================================================================
   // Order of what leaves
   // ==========================================================================
-  // Shadow of the queue and the port register. An event beat, a marker and a
-  // sunk event leave from the front, the beat first when two leave together.
-  // A flit can leave in the cycle it arrives, so the incoming flit is placed
-  // behind the held ones before the front is read.
+  // Shadow of the incoming register, the queue and the port register. An
+  // event beat, a marker and a sunk event leave from the front, the beat first
+  // when two leave together. The incoming flit is placed behind the held ones
+  // before the front is read.
   held_entry_t                    held_q           [  HeldDepth];
   held_entry_t                    held_view        [HeldDepth+1];
   logic              [ HeldW-1:0] held_count_q;
@@ -106,7 +123,7 @@ module pb_mesh_eject_chk
           step: switch_eject_flit.step,
           axon: switch_eject_flit.axon
       };
-  assign held_leave = HeldW'(eject_regs_event) + HeldW'(eject_barrier_marker || eject_regs_sink);
+  assign held_leave = HeldW'(port_fire) + HeldW'(marker_take || event_sink);
   assign held_push = switch_eject_valid && !regs_ctrl_flush;
   assign held_count_next = held_count_q + HeldW'(held_push) - held_leave;
   assign port_beat = m_axis_evt_tdata;
@@ -118,8 +135,8 @@ module pb_mesh_eject_chk
     end
   end
 
-  assign held_second_kind = eject_regs_event ? held_view[1].kind : held_view[0].kind;
-  assign held_second_step = eject_regs_event ? held_view[1].step : held_view[0].step;
+  assign held_second_kind = port_fire ? held_view[1].kind : held_view[0].kind;
+  assign held_second_step = port_fire ? held_view[1].step : held_view[0].step;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -138,43 +155,62 @@ module pb_mesh_eject_chk
   end
 
   a_leave_within_held :
-  assert property (held_leave <= held_count_q + HeldW'(held_push));
+  assert property (held_leave <= held_count_q);
 
-  a_event_from_port :
-  assert property (eject_regs_event |-> held_count_q != '0);
+  a_fire_from_port :
+  assert property (port_fire |-> held_count_q != '0);
 
   a_held_within_depth :
   assert property (held_count_q <= HeldW'(HeldDepth));
 
   a_event_in_order :
-  assert property (eject_regs_event |-> held_q[0].kind == FLIT_EVENT
+  assert property (port_fire |-> held_q[0].kind == FLIT_EVENT
       && port_beat.tag == held_q[0].step && port_beat.axon == held_q[0].axon);
 
   a_marker_in_order :
-  assert property (eject_barrier_marker |-> held_second_kind == FLIT_MARKER
-      && eject_barrier_marker_step == held_second_step);
+  assert property (marker_take |-> held_second_kind == FLIT_MARKER);
 
   a_sink_in_order :
-  assert property (eject_regs_sink |-> held_second_kind == FLIT_EVENT);
+  assert property (event_sink |-> held_second_kind == FLIT_EVENT);
 
   a_marker_or_sink :
-  assert property (!(eject_barrier_marker && eject_regs_sink));
+  assert property (!(marker_take && event_sink));
 
   a_idle_when_empty :
   assert property (eject_idle == (held_count_q == '0));
 
   // ==========================================================================
+  // Status pulses
+  // ==========================================================================
+  a_event_pulse :
+  assert property (!after_reset_q |-> eject_regs_event == $past(
+      m_axis_evt_tvalid && m_axis_evt_tready
+  ));
+
+  a_sink_pulse :
+  assert property (!after_reset_q |-> eject_regs_sink == $past(event_sink));
+
+  a_marker_pulse :
+  assert property (!after_reset_q |-> eject_barrier_marker == $past(marker_take));
+
+  a_marker_step :
+  assert property (marker_take |=> eject_barrier_marker_step == $past(held_second_step));
+
+  a_no_pulse_in_flush :
+  assert property (regs_ctrl_flush |-> !marker_take && !event_sink);
+
+  // ==========================================================================
   // Rate and latency
   // ==========================================================================
   // An event behind a taken beat follows in the next cycle, and an event
-  // into an empty queue reaches tvalid in the next cycle
+  // granted into an empty ejection reaches tvalid two cycles later
   a_no_bubble :
-  assert property (eject_regs_event && held_count_q > HeldW'(1) && held_q[1].kind == FLIT_EVENT
+  assert property (port_fire && held_count_q > HeldW'(1) && held_q[1].kind == FLIT_EVENT
       && regs_ctrl_tile_en && !regs_ctrl_flush |=> m_axis_evt_tvalid);
 
   a_bypass :
   assert property (switch_eject_valid && held_count_q == '0 && incoming.kind == FLIT_EVENT
-      && regs_ctrl_tile_en && !regs_ctrl_flush |=> m_axis_evt_tvalid);
+      && !regs_ctrl_flush ##1 regs_ctrl_tile_en && !regs_ctrl_flush |=> m_axis_evt_tvalid);
 
   // ==========================================================================
   // Event port
@@ -191,11 +227,8 @@ module pb_mesh_eject_chk
   a_low_without_tile :
   assert property (!regs_ctrl_tile_en || regs_ctrl_flush |=> !m_axis_evt_tvalid);
 
-  a_event_is_handshake :
-  assert property (eject_regs_event == (m_axis_evt_tvalid && m_axis_evt_tready));
-
-  a_no_pulse_in_flush :
-  assert property (regs_ctrl_flush |-> !eject_barrier_marker && !eject_regs_sink);
+  a_fire_is_handshake :
+  assert property (port_fire == (m_axis_evt_tvalid && m_axis_evt_tready));
 
   a_flush_empties :
   assert property (regs_ctrl_flush |=> eject_idle);
