@@ -48,21 +48,21 @@ module pb_mesh_inject
     output logic inject_idle
 );
 
-  localparam int unsigned SPIKE_QUEUE_DEPTH = 4;
-  localparam int unsigned SPIKE_COUNT_W = $clog2(SPIKE_QUEUE_DEPTH + 1);
-  localparam int unsigned FLIT_QUEUE_DEPTH = 2;
-  localparam int unsigned FLIT_COUNT_W = $clog2(FLIT_QUEUE_DEPTH + 1);
-  localparam int unsigned ROOM_W = FLIT_COUNT_W + 1;
+  localparam int unsigned SpikeQueueDepth = 4;
+  localparam int unsigned SpikeCountW = $clog2(SpikeQueueDepth + 1);
+  localparam int unsigned FlitQueueDepth = 2;
+  localparam int unsigned FlitCountW = $clog2(FlitQueueDepth + 1);
+  localparam int unsigned RoomW = FlitCountW + 1;
 
-  localparam int unsigned MACRO_W = 39;
-  localparam int unsigned MACRO_AW = 11;
-  localparam int unsigned HALF_W = RECORD_W / 2;
-  localparam int unsigned PAIRS = 2;
-  localparam int unsigned HALVES = 2;
+  localparam int unsigned MacroW = 39;
+  localparam int unsigned MacroAddrW = 11;
+  localparam int unsigned HalfW = RECORD_W / 2;
+  localparam int unsigned Pairs = 2;
+  localparam int unsigned Halves = 2;
 
   // Tiles outside MESH_X by MESH_Y own the top bits of the mask
-  localparam int unsigned MESH_USED = MESH_X * MESH_Y;
-  localparam logic [MESH_TILES-1:0] MASK_IN_RANGE = {MESH_TILES{1'b1}} >> (MESH_TILES - MESH_USED);
+  localparam int unsigned MeshUsed = MESH_X * MESH_Y;
+  localparam logic [MESH_TILES-1:0] MaskInRange = {MESH_TILES{1'b1}} >> (MESH_TILES - MeshUsed);
 
   if (MESH_X < 1 || MESH_X > MESH_MAX_DIM || MESH_Y < 1 || MESH_Y > MESH_MAX_DIM) begin : g_mesh_check
     $error("pb_mesh_inject: MESH_X and MESH_Y must lie in 1 to %0d", MESH_MAX_DIM);
@@ -102,7 +102,7 @@ module pb_mesh_inject
   logic                                       queue_empty;
   // Occupancy is not needed beside the flags
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                  [ SPIKE_COUNT_W-1:0] queue_count;
+  logic                  [   SpikeCountW-1:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic                                       lookup_room_s0;
@@ -126,8 +126,8 @@ module pb_mesh_inject
   logic                                       walk_busy_s1;
   logic                                       walk_issue_s1;
 
-  logic                  [        ROOM_W-1:0] flit_claimed_s1;
-  logic                  [        ROOM_W-1:0] flit_limit_s1;
+  logic                  [         RoomW-1:0] flit_claimed_s1;
+  logic                  [         RoomW-1:0] flit_limit_s1;
   logic                                       record_slot_s1;
   logic                                       record_read_s1;
   logic                  [  RECORD_IDX_W-1:0] record_index_s1;
@@ -136,7 +136,7 @@ module pb_mesh_inject
 
   logic                                       slot_valid_s2;
   logic                                       slot_marker_s2;
-  logic                  [         PAIRS-1:0] slot_pair_s2;
+  logic                  [         Pairs-1:0] slot_pair_s2;
   logic                  [        STEP_W-1:0] slot_step_s2;
   logic                  [      RECORD_W-1:0] record_data_s2;
   pb_mesh_record_t                            record_s2;
@@ -161,28 +161,28 @@ module pb_mesh_inject
   logic                                       flit_full_s3;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                       flit_empty_s3;
-  logic                  [  FLIT_COUNT_W-1:0] flit_count_s3;
-  logic                  [  FLIT_COUNT_W-1:0] flit_count_next_s3;
+  logic                  [    FlitCountW-1:0] flit_count_s3;
+  logic                  [    FlitCountW-1:0] flit_count_next_s3;
 
   logic                                       neuron_ce;
   logic                                       neuron_we;
-  logic                  [      MACRO_AW-1:0] neuron_addr;
-  logic                  [       MACRO_W-1:0] neuron_wdata;
+  logic                  [    MacroAddrW-1:0] neuron_addr;
+  logic                  [        MacroW-1:0] neuron_wdata;
   // The macros are wider than the entries they hold
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                  [       MACRO_W-1:0] neuron_rdata;
+  logic                  [        MacroW-1:0] neuron_rdata;
 
-  logic                  [         PAIRS-1:0] record_regs_hit;
-  logic                  [         PAIRS-1:0] record_walk_hit;
-  logic                  [         PAIRS-1:0] record_ce;
-  logic                  [         PAIRS-1:0] record_we;
-  logic                  [      MACRO_AW-1:0] record_addr         [PAIRS];
-  logic                  [       MACRO_W-1:0] record_rdata        [PAIRS] [HALVES];
+  logic                  [         Pairs-1:0] record_regs_hit;
+  logic                  [         Pairs-1:0] record_walk_hit;
+  logic                  [         Pairs-1:0] record_ce;
+  logic                  [         Pairs-1:0] record_we;
+  logic                  [    MacroAddrW-1:0] record_addr         [Pairs];
+  logic                  [        MacroW-1:0] record_rdata        [Pairs] [Halves];
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                  [      RECORD_W-1:0] record_word         [PAIRS];
+  logic                  [      RECORD_W-1:0] record_word         [Pairs];
 
   logic                                       table_neuron_q;
-  logic                  [         PAIRS-1:0] table_pair_q;
+  logic                  [         Pairs-1:0] table_pair_q;
   logic                  [      RECORD_W-1:0] table_record_data;
 
   // ==========================================================================
@@ -244,7 +244,7 @@ module pb_mesh_inject
 
   pb_fifo #(
       .WIDTH($bits(spike_entry_t)),
-      .DEPTH(SPIKE_QUEUE_DEPTH)
+      .DEPTH(SpikeQueueDepth)
   ) u_spike_queue (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -261,16 +261,16 @@ module pb_mesh_inject
   // Neuron lookup (s0)
   // ==========================================================================
   // A table access owns every macro in its cycle, so the lookup waits
-  assign lookup_room_s0  = !lookup_valid_s1 || lookup_done_s1;
+  assign lookup_room_s0 = !lookup_valid_s1 || lookup_done_s1;
   assign lookup_issue_s0 = !queue_empty && lookup_room_s0 && !inject_regs_gnt && !regs_ctrl_flush;
-  assign neuron_read_s0  = lookup_issue_s0 && !queue_head_s0.marker;
+  assign neuron_read_s0 = lookup_issue_s0 && !queue_head_s0.marker;
 
   assign inject_regs_gnt = regs_inject_req;
 
-  assign neuron_ce       = neuron_read_s0 || (inject_regs_gnt && !regs_inject_record);
-  assign neuron_we       = inject_regs_gnt && regs_inject_we;
-  assign neuron_addr     = inject_regs_gnt ? regs_inject_addr[MACRO_AW-1:0] : queue_head_s0.neuron;
-  assign neuron_wdata    = MACRO_W'(regs_inject_wdata[NEURON_ENTRY_W-1:0]);
+  assign neuron_ce = neuron_read_s0 || (inject_regs_gnt && !regs_inject_record);
+  assign neuron_we = inject_regs_gnt && regs_inject_we;
+  assign neuron_addr = inject_regs_gnt ? regs_inject_addr[MacroAddrW-1:0] : queue_head_s0.neuron;
+  assign neuron_wdata = MacroW'(regs_inject_wdata[NEURON_ENTRY_W-1:0]);
 
   pb_ram_sp_2048x39 u_neuron_ram (
       .clk  (clk),
@@ -320,8 +320,8 @@ module pb_mesh_inject
   // ==========================================================================
   // A record read is issued only when its flit is sure of a queue entry,
   // counting the flit in the read stage and the one leaving this cycle.
-  assign flit_claimed_s1 = ROOM_W'(flit_count_s3) + ROOM_W'(slot_valid_s2);
-  assign flit_limit_s1 = ROOM_W'(FLIT_QUEUE_DEPTH) + ROOM_W'(flit_take_s3);
+  assign flit_claimed_s1 = RoomW'(flit_count_s3) + RoomW'(slot_valid_s2);
+  assign flit_limit_s1 = RoomW'(FlitQueueDepth) + RoomW'(flit_take_s3);
   assign record_slot_s1 = flit_claimed_s1 < flit_limit_s1 && !inject_regs_gnt && !regs_ctrl_flush;
 
   assign walk_busy_s1 = walk_left_q != '0;
@@ -362,26 +362,26 @@ module pb_mesh_inject
   // ==========================================================================
   // Index bit 11 picks the pair. The low half holds mask [37:0], the high
   // half mask [63:38] and the axon, and a write fills both in one cycle.
-  for (genvar p = 0; p < PAIRS; p++) begin : g_pair
+  for (genvar p = 0; p < Pairs; p++) begin : g_pair
     assign record_regs_hit[p] = inject_regs_gnt && regs_inject_record
-        && regs_inject_addr[MACRO_AW] == 1'(p);
-    assign record_walk_hit[p] = record_read_s1 && record_index_s1[MACRO_AW] == 1'(p);
+        && regs_inject_addr[MacroAddrW] == 1'(p);
+    assign record_walk_hit[p] = record_read_s1 && record_index_s1[MacroAddrW] == 1'(p);
     assign record_ce[p] = record_regs_hit[p] || record_walk_hit[p];
     assign record_we[p] = inject_regs_gnt && regs_inject_we;
-    assign record_addr[p] = inject_regs_gnt ? regs_inject_addr[MACRO_AW-1:0] : record_index_s1[MACRO_AW-1:0];
+    assign record_addr[p] = inject_regs_gnt ? regs_inject_addr[MacroAddrW-1:0] : record_index_s1[MacroAddrW-1:0];
 
-    for (genvar h = 0; h < HALVES; h++) begin : g_half
+    for (genvar h = 0; h < Halves; h++) begin : g_half
       pb_ram_sp_2048x39 u_record_ram (
           .clk  (clk),
           .ce   (record_ce[p]),
           .we   (record_we[p]),
           .addr (record_addr[p]),
-          .wdata(MACRO_W'(regs_inject_wdata[h*HALF_W+:HALF_W])),
+          .wdata(MacroW'(regs_inject_wdata[h*HalfW+:HalfW])),
           .rdata(record_rdata[p][h])
       );
     end
 
-    assign record_word[p] = {record_rdata[p][1][HALF_W-1:0], record_rdata[p][0][HALF_W-1:0]};
+    assign record_word[p] = {record_rdata[p][1][HalfW-1:0], record_rdata[p][0][HalfW-1:0]};
   end
 
   // ==========================================================================
@@ -410,15 +410,15 @@ module pb_mesh_inject
 
   always_comb begin
     record_data_s2 = '0;
-    for (int p = 0; p < PAIRS; p++) begin
+    for (int p = 0; p < Pairs; p++) begin
       record_data_s2 = record_data_s2 | (record_word[p] & {RECORD_W{slot_pair_s2[p]}});
     end
   end
 
   assign record_s2       = pb_mesh_record_t'(record_data_s2);
-  assign record_mask_s2  = record_s2.mask & MASK_IN_RANGE;
+  assign record_mask_s2  = record_s2.mask & MaskInRange;
   assign record_event_s2 = slot_valid_s2 && !slot_marker_s2 && !regs_ctrl_flush;
-  assign record_range_s2 = record_event_s2 && (record_s2.mask & ~MASK_IN_RANGE) != '0;
+  assign record_range_s2 = record_event_s2 && (record_s2.mask & ~MaskInRange) != '0;
   assign record_empty_s2 = record_event_s2 && record_mask_s2 == '0;
 
   always_comb begin
@@ -439,7 +439,7 @@ module pb_mesh_inject
   // wide load enables depend on flops alone.
   assign flit_empty_s3 = !flit_head_valid_s3;
   assign flit_full_s3 = flit_spare_valid_s3;
-  assign flit_count_s3 = FLIT_COUNT_W'(flit_head_valid_s3) + FLIT_COUNT_W'(flit_spare_valid_s3);
+  assign flit_count_s3 = FlitCountW'(flit_head_valid_s3) + FlitCountW'(flit_spare_valid_s3);
 
   // The head is offered until taken. FLUSH withdraws it and drains the queue.
   assign inject_input_valid = flit_head_valid_s3 && !regs_ctrl_flush;
@@ -456,8 +456,8 @@ module pb_mesh_inject
 
   always_comb begin
     flit_count_next_s3 = flit_count_s3;
-    if (flit_push_s2 && !flit_pop_s3) flit_count_next_s3 = flit_count_s3 + FLIT_COUNT_W'(1);
-    if (flit_pop_s3 && !flit_push_s2) flit_count_next_s3 = flit_count_s3 - FLIT_COUNT_W'(1);
+    if (flit_push_s2 && !flit_pop_s3) flit_count_next_s3 = flit_count_s3 + FlitCountW'(1);
+    if (flit_pop_s3 && !flit_push_s2) flit_count_next_s3 = flit_count_s3 - FlitCountW'(1);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -466,7 +466,7 @@ module pb_mesh_inject
       flit_spare_valid_s3 <= 1'b0;
     end else if (flit_push_s2 || flit_pop_s3) begin
       flit_head_valid_s3  <= flit_count_next_s3 != '0;
-      flit_spare_valid_s3 <= flit_count_next_s3 == FLIT_COUNT_W'(FLIT_QUEUE_DEPTH);
+      flit_spare_valid_s3 <= flit_count_next_s3 == FlitCountW'(FlitQueueDepth);
     end
   end
 
@@ -492,7 +492,7 @@ module pb_mesh_inject
 
   always_comb begin
     table_record_data = '0;
-    for (int p = 0; p < PAIRS; p++) begin
+    for (int p = 0; p < Pairs; p++) begin
       table_record_data = table_record_data | (record_word[p] & {RECORD_W{table_pair_q[p]}});
     end
   end

@@ -83,46 +83,46 @@ module pb_mesh_regs
   // ==========================================================================
   // Register map
   // ==========================================================================
-  localparam int unsigned WORD_W = APB_ADDR_W - 2;
+  localparam int unsigned WordW = APB_ADDR_W - 2;
 
   if (APB_ADDR_W != 17) begin : g_addr_check
     $error("pb_mesh_regs: the map needs APB_ADDR_W of 17");
   end
 
-  localparam logic [WORD_W-1:0] REG_CTRL = WORD_W'('h0000 >> 2);
-  localparam logic [WORD_W-1:0] REG_STEP = WORD_W'('h0004 >> 2);
-  localparam logic [WORD_W-1:0] REG_STOP = WORD_W'('h0008 >> 2);
-  localparam logic [WORD_W-1:0] REG_STATUS = WORD_W'('h000C >> 2);
-  localparam logic [WORD_W-1:0] REG_ERROR = WORD_W'('h0010 >> 2);
-  localparam logic [WORD_W-1:0] REG_CONFIG = WORD_W'('h0014 >> 2);
-  localparam logic [WORD_W-1:0] REG_CNT_BASE = WORD_W'('h0020 >> 2);
-  localparam logic [WORD_W-1:0] REG_BARRIER_CYCLES = WORD_W'('h004C >> 2);
-  localparam logic [WORD_W-1:0] REG_CNT_ERR_BASE = WORD_W'('h0060 >> 2);
+  localparam logic [WordW-1:0] RegCtrl = WordW'('h0000 >> 2);
+  localparam logic [WordW-1:0] RegStep = WordW'('h0004 >> 2);
+  localparam logic [WordW-1:0] RegStop = WordW'('h0008 >> 2);
+  localparam logic [WordW-1:0] RegStatus = WordW'('h000C >> 2);
+  localparam logic [WordW-1:0] RegError = WordW'('h0010 >> 2);
+  localparam logic [WordW-1:0] RegConfig = WordW'('h0014 >> 2);
+  localparam logic [WordW-1:0] RegCntBase = WordW'('h0020 >> 2);
+  localparam logic [WordW-1:0] RegBarrierCycles = WordW'('h004C >> 2);
+  localparam logic [WordW-1:0] RegCntErrBase = WordW'('h0060 >> 2);
 
   // NEURON[n] at word 0x2000 + n, RECORD[r] part k at word 0x4000 + 4r + k
-  localparam int unsigned NEURON_TAG_W = WORD_W - NEURON_W;
-  localparam logic [NEURON_TAG_W-1:0] NEURON_TAG = NEURON_TAG_W'('h08000 >> (NEURON_W + 2));
-  localparam int unsigned RECORD_PART_W = 2;
+  localparam int unsigned NeuronTagW = WordW - NEURON_W;
+  localparam logic [NeuronTagW-1:0] NeuronTag = NeuronTagW'('h08000 >> (NEURON_W + 2));
+  localparam int unsigned RecordPartW = 2;
 
-  typedef enum logic [RECORD_PART_W-1:0] {
+  typedef enum logic [RecordPartW-1:0] {
     PART_MASK_LO = 2'd0,
     PART_MASK_HI = 2'd1,
     PART_AXON    = 2'd2
   } record_part_e;
 
   // Counter order follows the map, the error counters after CNT_BARRIERS
-  localparam int unsigned NUM_EVENT_COUNTERS = 11;
-  localparam int unsigned NUM_COUNTERS = NUM_EVENT_COUNTERS + NUM_ERRORS;
-  localparam int unsigned INC_W = $clog2(NUM_PORTS + 1);
+  localparam int unsigned NumEventCounters = 11;
+  localparam int unsigned NumCounters = NumEventCounters + NUM_ERRORS;
+  localparam int unsigned IncrementW = $clog2(NUM_PORTS + 1);
 
-  localparam int unsigned CNT_SPIKES = 0;
-  localparam int unsigned CNT_FLITS_INJECTED = 1;
-  localparam int unsigned CNT_EVENTS_EJECTED = 2;
-  localparam int unsigned CNT_EVENTS_SUNK = 3;
-  localparam int unsigned CNT_FLITS_LINK = 4;
-  localparam int unsigned CNT_MARKERS = 8;
-  localparam int unsigned CNT_DROPPED = 9;
-  localparam int unsigned CNT_BARRIERS = 10;
+  localparam int unsigned CntSpikes = 0;
+  localparam int unsigned CntFlitsInjected = 1;
+  localparam int unsigned CntEventsEjected = 2;
+  localparam int unsigned CntEventsSunk = 3;
+  localparam int unsigned CntFlitsLink = 4;
+  localparam int unsigned CntMarkers = 8;
+  localparam int unsigned CntDropped = 9;
+  localparam int unsigned CntBarriers = 10;
 
   typedef struct packed {
     logic flush;
@@ -161,28 +161,28 @@ module pb_mesh_regs
   // ==========================================================================
   // Address decode
   // ==========================================================================
-  logic                      live_q;
-  logic                      apb_setup;
-  logic                      apb_access;
-  logic                      apb_unseen;
-  logic                      apb_decode;
-  logic                      apb_write;
-  logic                      setup_write;
-  logic                      setup_read;
-  logic         [WORD_W-1:0] setup_word;
-  logic                      setup_register;
-  logic                      setup_counter;
-  logic                      setup_neuron;
-  logic                      setup_record;
-  record_part_e              setup_part;
-  logic                      setup_table;
-  logic                      setup_mapped;
-  logic                      setup_refused;
+  logic                     live_q;
+  logic                     apb_setup;
+  logic                     apb_access;
+  logic                     apb_unseen;
+  logic                     apb_decode;
+  logic                     apb_write;
+  logic                     setup_write;
+  logic                     setup_read;
+  logic         [WordW-1:0] setup_word;
+  logic                     setup_register;
+  logic                     setup_counter;
+  logic                     setup_neuron;
+  logic                     setup_record;
+  record_part_e             setup_part;
+  logic                     setup_table;
+  logic                     setup_mapped;
+  logic                     setup_refused;
   // Only TILE_EN of the written value is checked in the setup phase
   /* verilator lint_off UNUSEDSIGNAL */
-  ctrl_t                     setup_ctrl;
+  ctrl_t                    setup_ctrl;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic         [      31:0] setup_rdata;
+  logic         [     31:0] setup_rdata;
 
   assign apb_setup = s_apb_psel && !s_apb_penable;
   assign apb_access = s_apb_psel && s_apb_penable;
@@ -196,14 +196,14 @@ module pb_mesh_regs
   assign setup_write = apb_setup && s_apb_pwrite;
   assign setup_read = apb_setup && !s_apb_pwrite;
   assign setup_word = s_apb_paddr[APB_ADDR_W-1:2];
-  assign setup_part = record_part_e'(setup_word[RECORD_PART_W-1:0]);
+  assign setup_part = record_part_e'(setup_word[RecordPartW-1:0]);
   assign setup_ctrl = ctrl_t'(s_apb_pwdata[$bits(ctrl_t)-1:0]);
 
-  assign setup_counter = (setup_word >= REG_CNT_BASE && setup_word <= REG_BARRIER_CYCLES)
-      || (setup_word >= REG_CNT_ERR_BASE && setup_word < REG_CNT_ERR_BASE + WORD_W'(NUM_ERRORS));
-  assign setup_register = setup_word <= REG_CONFIG || setup_counter;
-  assign setup_neuron = setup_word[WORD_W-1:NEURON_W] == NEURON_TAG;
-  assign setup_record = setup_word[WORD_W-1] && setup_word[RECORD_PART_W-1:0] != 2'd3;
+  assign setup_counter = (setup_word >= RegCntBase && setup_word <= RegBarrierCycles)
+      || (setup_word >= RegCntErrBase && setup_word < RegCntErrBase + WordW'(NUM_ERRORS));
+  assign setup_register = setup_word <= RegConfig || setup_counter;
+  assign setup_neuron = setup_word[WordW-1:NEURON_W] == NeuronTag;
+  assign setup_record = setup_word[WordW-1] && setup_word[RecordPartW-1:0] != 2'd3;
   assign setup_mapped = setup_register || setup_neuron || setup_record;
 
   // Mask writes only fill the staging register
@@ -213,10 +213,10 @@ module pb_mesh_regs
   // BUSY cannot rise while RUN is clear, so the setup-phase decision holds.
   always_comb begin
     setup_refused = 1'b0;
-    if (setup_write && setup_word == REG_CTRL) begin
+    if (setup_write && setup_word == RegCtrl) begin
       setup_refused = setup_ctrl.tile_en != regs_ctrl_tile_en && (regs_ctrl_run || barrier_regs_busy);
     end
-    if (setup_write && setup_word == REG_STEP) begin
+    if (setup_write && setup_word == RegStep) begin
       setup_refused = regs_ctrl_run || barrier_regs_busy;
     end
   end
@@ -234,8 +234,8 @@ module pb_mesh_regs
   logic                               mask_lo_write_q;
   logic                               mask_hi_write_q;
   logic                               cycles_write_q;
-  logic            [NUM_COUNTERS-1:0] counter_write_q;
-  logic            [NUM_COUNTERS-1:0] setup_counter_hit;
+  logic            [ NumCounters-1:0] counter_write_q;
+  logic            [ NumCounters-1:0] setup_counter_hit;
 
   logic                               table_wait_q;
   logic                               table_req_q;
@@ -251,12 +251,13 @@ module pb_mesh_regs
   logic            [            31:0] table_rdata;
   pb_mesh_record_t                    table_record;
 
+  // One-hot counter decode, also the select of the read mux
   always_comb begin
-    for (int c = 0; c < NUM_COUNTERS; c++) begin
-      if (c < NUM_EVENT_COUNTERS) begin
-        setup_counter_hit[c] = setup_word == REG_CNT_BASE + WORD_W'(c);
+    for (int c = 0; c < NumCounters; c++) begin
+      if (c < NumEventCounters) begin
+        setup_counter_hit[c] = setup_word == RegCntBase + WordW'(c);
       end else begin
-        setup_counter_hit[c] = setup_word == REG_CNT_ERR_BASE + WORD_W'(c - NUM_EVENT_COUNTERS);
+        setup_counter_hit[c] = setup_word == RegCntErrBase + WordW'(c - NumEventCounters);
       end
     end
   end
@@ -277,13 +278,13 @@ module pb_mesh_regs
     end else begin
       live_q <= 1'b1;
       if (apb_decode) begin
-        ctrl_write_q    <= setup_write && setup_word == REG_CTRL;
-        step_write_q    <= setup_write && setup_word == REG_STEP;
-        stop_write_q    <= setup_write && setup_word == REG_STOP;
-        error_write_q   <= setup_write && setup_word == REG_ERROR;
+        ctrl_write_q    <= setup_write && setup_word == RegCtrl;
+        step_write_q    <= setup_write && setup_word == RegStep;
+        stop_write_q    <= setup_write && setup_word == RegStop;
+        error_write_q   <= setup_write && setup_word == RegError;
         mask_lo_write_q <= setup_write && setup_record && setup_part == PART_MASK_LO;
         mask_hi_write_q <= setup_write && setup_record && setup_part == PART_MASK_HI;
-        cycles_write_q  <= setup_write && setup_word == REG_BARRIER_CYCLES;
+        cycles_write_q  <= setup_write && setup_word == RegBarrierCycles;
         counter_write_q <= setup_write ? setup_counter_hit : '0;
         pslverr_q       <= apb_unseen || !setup_mapped || setup_refused;
       end
@@ -329,7 +330,7 @@ module pb_mesh_regs
       table_we_q <= s_apb_pwrite;
       table_record_q <= setup_record;
       table_part_q <= setup_part;
-      table_addr_q   <= setup_record ? setup_word[RECORD_PART_W+:RECORD_IDX_W]
+      table_addr_q   <= setup_record ? setup_word[RecordPartW+:RECORD_IDX_W]
                                      : RECORD_IDX_W'(setup_word[NEURON_W-1:0]);
     end
   end
@@ -422,56 +423,78 @@ module pb_mesh_regs
   logic [NUM_ERRORS-1:0] error_q;
   logic [NUM_ERRORS-1:0] error_set;
   logic [NUM_ERRORS-1:0] error_clear;
-  logic [     INC_W-1:0] error_inc   [NUM_ERRORS];
+  logic [IncrementW-1:0] error_inc   [NUM_ERRORS];
 
   always_comb begin
-    error_inc[ERR_ROUTE]         = INC_W'($countones(input_regs_err_route));
-    error_inc[ERR_MASK_RANGE]    = INC_W'(inject_regs_err_mask_range);
-    error_inc[ERR_BARRIER_STEP]  = INC_W'($countones(input_regs_err_barrier_step));
-    error_inc[ERR_STEP_PROTOCOL] = INC_W'(barrier_regs_err_step_protocol);
-    error_inc[ERR_SPIKE_STEP]    = INC_W'(inject_regs_err_spike_step);
-    error_inc[ERR_EMPTY_MASK]    = INC_W'(inject_regs_err_empty_mask);
-    error_inc[ERR_ZERO_COUNT]    = INC_W'(inject_regs_err_zero_count);
-    for (int e = 0; e < NUM_ERRORS; e++) error_set[e] = error_inc[e] != '0;
+    error_inc[ERR_ROUTE]         = IncrementW'($countones(input_regs_err_route));
+    error_inc[ERR_MASK_RANGE]    = IncrementW'(inject_regs_err_mask_range);
+    error_inc[ERR_BARRIER_STEP]  = IncrementW'($countones(input_regs_err_barrier_step));
+    error_inc[ERR_STEP_PROTOCOL] = IncrementW'(barrier_regs_err_step_protocol);
+    error_inc[ERR_SPIKE_STEP]    = IncrementW'(inject_regs_err_spike_step);
+    error_inc[ERR_EMPTY_MASK]    = IncrementW'(inject_regs_err_empty_mask);
+    error_inc[ERR_ZERO_COUNT]    = IncrementW'(inject_regs_err_zero_count);
+    for (int e = 0; e < NUM_ERRORS; e++) begin
+      error_set[e] = error_inc[e] != '0;
+    end
   end
 
   assign error_clear = (apb_write && error_write_q) ? s_apb_pwdata[NUM_ERRORS-1:0] : '0;
 
   // A flag raised in the cycle of its clearing write stays set
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) error_q <= '0;
-    else error_q <= (error_q & ~error_clear) | error_set;
+    if (!rst_n) begin
+      error_q <= '0;
+    end else begin
+      for (int e = 0; e < NUM_ERRORS; e++) begin
+        if (error_set[e] || error_clear[e]) error_q[e] <= error_set[e];
+      end
+    end
   end
 
   // ==========================================================================
   // Counters
   // ==========================================================================
-  logic [   COUNTER_W-1:0] counter_q     [NUM_COUNTERS];
-  logic [       INC_W-1:0] counter_inc   [NUM_COUNTERS];
-  logic [NUM_COUNTERS-1:0] counter_clear;
+  logic [  COUNTER_W-1:0] counter_q     [NumCounters];
+  logic [ IncrementW-1:0] counter_inc   [NumCounters];
+  logic [NumCounters-1:0] counter_clear;
+  logic [NumCounters-1:0] counter_load;
 
   always_comb begin
-    counter_inc[CNT_SPIKES]         = INC_W'(inject_regs_spike);
-    counter_inc[CNT_FLITS_INJECTED] = INC_W'(inject_regs_flit);
-    counter_inc[CNT_EVENTS_EJECTED] = INC_W'(eject_regs_event);
-    counter_inc[CNT_EVENTS_SUNK]    = INC_W'(eject_regs_sink);
-    for (int l = 0; l < NUM_LINKS; l++) counter_inc[CNT_FLITS_LINK+l] = INC_W'(output_regs_flit[l]);
-    counter_inc[CNT_MARKERS]  = INC_W'($countones(output_regs_marker));
-    counter_inc[CNT_DROPPED]  = INC_W'($countones(input_regs_drop));
-    counter_inc[CNT_BARRIERS] = INC_W'(barrier_regs_complete);
-    for (int e = 0; e < NUM_ERRORS; e++) counter_inc[NUM_EVENT_COUNTERS+e] = error_inc[e];
+    counter_inc[CntSpikes]        = IncrementW'(inject_regs_spike);
+    counter_inc[CntFlitsInjected] = IncrementW'(inject_regs_flit);
+    counter_inc[CntEventsEjected] = IncrementW'(eject_regs_event);
+    counter_inc[CntEventsSunk]    = IncrementW'(eject_regs_sink);
+    for (int l = 0; l < NUM_LINKS; l++) begin
+      counter_inc[CntFlitsLink+l] = IncrementW'(output_regs_flit[l]);
+    end
+    counter_inc[CntMarkers]  = IncrementW'($countones(output_regs_marker));
+    counter_inc[CntDropped]  = IncrementW'($countones(input_regs_drop));
+    counter_inc[CntBarriers] = IncrementW'(barrier_regs_complete);
+    for (int e = 0; e < NUM_ERRORS; e++) begin
+      counter_inc[NumEventCounters+e] = error_inc[e];
+    end
   end
 
   assign counter_clear = apb_write ? counter_write_q : '0;
 
+  always_comb begin
+    for (int c = 0; c < NumCounters; c++) begin
+      counter_load[c] = counter_clear[c] || counter_inc[c] != '0;
+    end
+  end
+
   // Events in the cycle of a clearing write are counted from zero
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int c = 0; c < NUM_COUNTERS; c++) counter_q[c] <= '0;
+      for (int c = 0; c < NumCounters; c++) begin
+        counter_q[c] <= '0;
+      end
     end else begin
-      for (int c = 0; c < NUM_COUNTERS; c++) begin
-        if (counter_clear[c]) counter_q[c] <= COUNTER_W'(counter_inc[c]);
-        else counter_q[c] <= counter_q[c] + COUNTER_W'(counter_inc[c]);
+      for (int c = 0; c < NumCounters; c++) begin
+        if (counter_load[c]) begin
+          counter_q[c] <= counter_clear[c] ? COUNTER_W'(counter_inc[c])
+                                           : counter_q[c] + COUNTER_W'(counter_inc[c]);
+        end
       end
     end
   end
@@ -479,26 +502,19 @@ module pb_mesh_regs
   // ==========================================================================
   // Barrier length
   // ==========================================================================
-  // The barrier keeps the length of the last barrier. A local copy follows it
-  // so that a write can clear it. The copy reloads whenever the value moves
-  // and once more after each completion, in case two barriers of the same
-  // length follow each other.
+  // The barrier keeps the length of the last barrier and changes it only at
+  // a completion. A local copy, which a write can clear, reloads in the
+  // cycle after each completion.
   logic [COUNTER_W-1:0] cycles_q;
-  logic [COUNTER_W-1:0] cycles_seen_q;
   logic                 cycles_complete_q;
-  logic                 cycles_load;
-
-  assign cycles_load = cycles_complete_q || barrier_regs_cycles != cycles_seen_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cycles_q          <= '0;
-      cycles_seen_q     <= '0;
       cycles_complete_q <= 1'b0;
     end else begin
-      cycles_seen_q     <= barrier_regs_cycles;
       cycles_complete_q <= barrier_regs_complete;
-      if (cycles_load) cycles_q <= barrier_regs_cycles;
+      if (cycles_complete_q) cycles_q <= barrier_regs_cycles;
       else if (apb_write && cycles_write_q) cycles_q <= '0;
     end
   end
@@ -506,8 +522,9 @@ module pb_mesh_regs
   // ==========================================================================
   // Read data
   // ==========================================================================
-  status_t status;
-  config_t config_value;
+  status_t                 status;
+  config_t                 config_value;
+  logic    [COUNTER_W-1:0] counter_rdata;
 
   // S and ARMED are loaded one cycle after the pulse of a taken STEP write,
   // so a read set up in the pulse cycle takes the written values.
@@ -533,21 +550,24 @@ module pb_mesh_regs
     config_value.tile_x     = tile_x;
   end
 
+  // The counters meet in an AND-OR on the one-hot decode
   always_comb begin
-    setup_rdata = '0;
+    counter_rdata = '0;
+    for (int c = 0; c < NumCounters; c++) begin
+      counter_rdata = counter_rdata | (counter_q[c] & {COUNTER_W{setup_counter_hit[c]}});
+    end
+  end
+
+  always_comb begin
     case (setup_word)
-      REG_CTRL:           setup_rdata = 32'(ctrl_q);
-      REG_STEP:           setup_rdata = 32'(step_pulse_q ? step_wdata_q : barrier_step);
-      REG_STOP:           setup_rdata = stop_q;
-      REG_STATUS:         setup_rdata = 32'(status);
-      REG_ERROR:          setup_rdata = 32'(error_q);
-      REG_CONFIG:         setup_rdata = 32'(config_value);
-      REG_BARRIER_CYCLES: setup_rdata = cycles_q;
-      default: begin
-        for (int c = 0; c < NUM_COUNTERS; c++) begin
-          if (setup_counter_hit[c]) setup_rdata = counter_q[c];
-        end
-      end
+      RegCtrl:          setup_rdata = 32'(ctrl_q);
+      RegStep:          setup_rdata = 32'(step_pulse_q ? step_wdata_q : barrier_step);
+      RegStop:          setup_rdata = stop_q;
+      RegStatus:        setup_rdata = 32'(status);
+      RegError:         setup_rdata = 32'(error_q);
+      RegConfig:        setup_rdata = 32'(config_value);
+      RegBarrierCycles: setup_rdata = cycles_q;
+      default:          setup_rdata = counter_rdata;
     endcase
   end
 

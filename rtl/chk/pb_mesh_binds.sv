@@ -90,10 +90,10 @@ bind pb_mesh_router pb_mesh_router_chk #(
 );
 
 bind pb_mesh_inject pb_mesh_inject_chk #(
-    .MESH_X  (MESH_X),
-    .MESH_Y  (MESH_Y),
-    .PAIRS   (PAIRS),
-    .MACRO_AW(MACRO_AW)
+    .MESH_X      (MESH_X),
+    .MESH_Y      (MESH_Y),
+    .PAIRS       (Pairs),
+    .MACRO_ADDR_W(MacroAddrW)
 ) u_pb_mesh_inject_chk (
     .clk                          (clk),
     .rst_n                        (rst_n),

@@ -11,7 +11,7 @@ module pb_mesh_inject_chk
     parameter int unsigned MESH_X   = 8,
     parameter int unsigned MESH_Y   = 8,
     parameter int unsigned PAIRS    = 2,
-    parameter int unsigned MACRO_AW = 11
+    parameter int unsigned MACRO_ADDR_W = 11
 ) (
     input logic clk,
     input logic rst_n,
@@ -41,36 +41,36 @@ module pb_mesh_inject_chk
     input logic inject_idle,
 
     // Internal
-    input logic                port_take,
-    input logic                marker_wait_q,
-    input logic                marker_taken,
-    input logic                queue_push,
-    input logic                queue_pop,
-    input logic                queue_full,
-    input logic                queue_empty,
-    input logic                neuron_ce,
-    input logic                neuron_we,
-    input logic [MACRO_AW-1:0] neuron_addr,
-    input logic                neuron_read_s0,
-    input logic [   PAIRS-1:0] record_ce,
-    input logic [   PAIRS-1:0] record_we,
-    input logic [MACRO_AW-1:0] record_addr        [PAIRS],
-    input logic                record_read_s1,
-    input logic                lookup_zero_s1,
-    input logic                lookup_first_s1,
-    input logic                lookup_marker_go_s1,
-    input logic                walk_busy_s1,
-    input logic                slot_valid_s2,
-    input logic                slot_marker_s2,
-    input logic [   PAIRS-1:0] slot_pair_s2,
-    input logic                flit_push_s2,
-    input logic                flit_pop_s3,
-    input logic                flit_full_s3,
-    input logic                flit_empty_s3,
-    input logic                flit_head_valid_s3,
-    input logic                flit_spare_valid_s3,
-    input logic                table_neuron_q,
-    input logic [   PAIRS-1:0] table_pair_q
+    input logic                    port_take,
+    input logic                    marker_wait_q,
+    input logic                    marker_taken,
+    input logic                    queue_push,
+    input logic                    queue_pop,
+    input logic                    queue_full,
+    input logic                    queue_empty,
+    input logic                    neuron_ce,
+    input logic                    neuron_we,
+    input logic [MACRO_ADDR_W-1:0] neuron_addr,
+    input logic                    neuron_read_s0,
+    input logic [       PAIRS-1:0] record_ce,
+    input logic [       PAIRS-1:0] record_we,
+    input logic [MACRO_ADDR_W-1:0] record_addr        [PAIRS],
+    input logic                    record_read_s1,
+    input logic                    lookup_zero_s1,
+    input logic                    lookup_first_s1,
+    input logic                    lookup_marker_go_s1,
+    input logic                    walk_busy_s1,
+    input logic                    slot_valid_s2,
+    input logic                    slot_marker_s2,
+    input logic [       PAIRS-1:0] slot_pair_s2,
+    input logic                    flit_push_s2,
+    input logic                    flit_pop_s3,
+    input logic                    flit_full_s3,
+    input logic                    flit_empty_s3,
+    input logic                    flit_head_valid_s3,
+    input logic                    flit_spare_valid_s3,
+    input logic                    table_neuron_q,
+    input logic [       PAIRS-1:0] table_pair_q
 );
 
   default clocking @(posedge clk);
@@ -78,8 +78,8 @@ module pb_mesh_inject_chk
 
   default disable iff (!rst_n);
 
-  localparam int unsigned MESH_USED = MESH_X * MESH_Y;
-  localparam logic [MESH_TILES-1:0] MASK_IN_RANGE = {MESH_TILES{1'b1}} >> (MESH_TILES - MESH_USED);
+  localparam int unsigned MeshUsed = MESH_X * MESH_Y;
+  localparam logic [MESH_TILES-1:0] MaskInRange = {MESH_TILES{1'b1}} >> (MESH_TILES - MeshUsed);
 
   logic              fire;
   logic              in_step;
@@ -223,7 +223,7 @@ module pb_mesh_inject_chk
 
   a_event_mask_in_range :
   assert property (inject_input_valid && inject_input_flit.kind == FLIT_EVENT |->
-      (inject_input_flit.mask & ~MASK_IN_RANGE) == '0 && inject_input_flit.mask != '0);
+      (inject_input_flit.mask & ~MaskInRange) == '0 && inject_input_flit.mask != '0);
 
   a_marker_fields_zero :
   assert property (inject_input_valid && inject_input_flit.kind == FLIT_MARKER |->

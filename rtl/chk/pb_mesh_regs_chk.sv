@@ -43,49 +43,49 @@ module pb_mesh_regs_chk
   default disable iff (!rst_n);
 
   // Word addresses of the map
-  localparam int unsigned WORD_W = APB_ADDR_W - 2;
-  localparam int unsigned WORD_CTRL = 'h00 >> 2;
-  localparam int unsigned WORD_STEP = 'h04 >> 2;
-  localparam int unsigned WORD_CONFIG = 'h14 >> 2;
-  localparam int unsigned WORD_CNT_FIRST = 'h20 >> 2;
-  localparam int unsigned WORD_CNT_LAST = 'h4C >> 2;
-  localparam int unsigned WORD_ERR_FIRST = 'h60 >> 2;
-  localparam int unsigned WORD_ERR_LAST = WORD_ERR_FIRST + NUM_ERRORS - 1;
-  localparam int unsigned WORD_NEURON_FIRST = 'h08000 >> 2;
-  localparam int unsigned WORD_NEURON_LAST = WORD_NEURON_FIRST + NUM_NEURONS - 1;
-  localparam int unsigned WORD_RECORD_FIRST = 'h10000 >> 2;
-  localparam int unsigned PART_AXON = 2;
-  localparam int unsigned PART_NONE = 3;
+  localparam int unsigned WordW = APB_ADDR_W - 2;
+  localparam int unsigned WordCtrl = 'h00 >> 2;
+  localparam int unsigned WordStep = 'h04 >> 2;
+  localparam int unsigned WordConfig = 'h14 >> 2;
+  localparam int unsigned WordCntFirst = 'h20 >> 2;
+  localparam int unsigned WordCntLast = 'h4C >> 2;
+  localparam int unsigned WordErrFirst = 'h60 >> 2;
+  localparam int unsigned WordErrLast = WordErrFirst + NUM_ERRORS - 1;
+  localparam int unsigned WordNeuronFirst = 'h08000 >> 2;
+  localparam int unsigned WordNeuronLast = WordNeuronFirst + NUM_NEURONS - 1;
+  localparam int unsigned WordRecordFirst = 'h10000 >> 2;
+  localparam int unsigned PartAxon = 2;
+  localparam int unsigned PartNone = 3;
 
   // ==========================================================================
   // Setup-phase expectations
   // ==========================================================================
-  logic [WORD_W-1:0] word;
-  logic              setup;
-  logic              access;
-  logic              done;
-  logic              is_register;
-  logic              is_neuron;
-  logic              is_record;
-  logic              is_table;
-  logic              ctrl_refused;
-  logic              step_refused;
+  logic [WordW-1:0] word;
+  logic             setup;
+  logic             access;
+  logic             done;
+  logic             is_register;
+  logic             is_neuron;
+  logic             is_record;
+  logic             is_table;
+  logic             ctrl_refused;
+  logic             step_refused;
 
   assign setup = s_apb_psel && !s_apb_penable;
   assign access = s_apb_psel && s_apb_penable;
   assign done = access && s_apb_pready;
   assign word = s_apb_paddr[APB_ADDR_W-1:2];
 
-  assign is_register = 32'(word) <= WORD_CONFIG
-      || (32'(word) >= WORD_CNT_FIRST && 32'(word) <= WORD_CNT_LAST)
-      || (32'(word) >= WORD_ERR_FIRST && 32'(word) <= WORD_ERR_LAST);
-  assign is_neuron = 32'(word) >= WORD_NEURON_FIRST && 32'(word) <= WORD_NEURON_LAST;
-  assign is_record = 32'(word) >= WORD_RECORD_FIRST && 32'(word[1:0]) != PART_NONE;
-  assign is_table = is_neuron || (is_record && (!s_apb_pwrite || 32'(word[1:0]) == PART_AXON));
+  assign is_register = 32'(word) <= WordConfig
+      || (32'(word) >= WordCntFirst && 32'(word) <= WordCntLast)
+      || (32'(word) >= WordErrFirst && 32'(word) <= WordErrLast);
+  assign is_neuron = 32'(word) >= WordNeuronFirst && 32'(word) <= WordNeuronLast;
+  assign is_record = 32'(word) >= WordRecordFirst && 32'(word[1:0]) != PartNone;
+  assign is_table = is_neuron || (is_record && (!s_apb_pwrite || 32'(word[1:0]) == PartAxon));
 
-  assign ctrl_refused = s_apb_pwrite && 32'(word) == WORD_CTRL
+  assign ctrl_refused = s_apb_pwrite && 32'(word) == WordCtrl
       && s_apb_pwdata[1] != regs_ctrl_tile_en && (regs_ctrl_run || barrier_regs_busy);
-  assign step_refused = s_apb_pwrite && 32'(word) == WORD_STEP
+  assign step_refused = s_apb_pwrite && 32'(word) == WordStep
       && (regs_ctrl_run || barrier_regs_busy);
 
   logic       setup_seen_q;
@@ -112,7 +112,7 @@ module pb_mesh_regs_chk
         error_q        <= !(is_register || is_neuron || is_record) || ctrl_refused || step_refused;
         ctrl_refused_q <= ctrl_refused;
         step_refused_q <= step_refused;
-        step_write_q   <= s_apb_pwrite && 32'(word) == WORD_STEP;
+        step_write_q   <= s_apb_pwrite && 32'(word) == WordStep;
         grants_q       <= '0;
       end else begin
         if (done) setup_seen_q <= 1'b0;
