@@ -320,9 +320,10 @@ carry a flit in every cycle. The hop latency at zero load is 3 cycles, from a
 grant at one router to the grant of the same flit at the next. Each
 ``link_rx_credit`` pulse frees exactly one entry, and a router returns at most
 one credit per cycle on a port. A testbench that stands in for a neighbour
-must send only against credit, must never return more credits than it has
-received flits, and may return each credit with any delay of at least one
-cycle after its flit.
+must send only against credit and only while it sees the router's
+``link_live_out`` high, must never return more credits than it has received
+flits, and may return each credit with any delay of at least one cycle after
+its flit.
 
 Live levels
 -----------
@@ -335,7 +336,8 @@ registered level of the neighbour is low.
 
 - The output towards the neighbour sends nothing. The flit in its output
   register is dropped and its credit counter is held at 8, ignoring credit
-  pulses. Flits that wait for that output stay in their input buffers and
+  pulses. This includes the first cycle after the router's own reset, whose
+  registered level is still low. Flits that wait for that output stay in their input buffers and
   are sent once the neighbour is live again.
 - The input from the neighbour empties its buffer and input register at
   once, writes nothing and returns no credit. Flits emptied this way are not
@@ -701,8 +703,9 @@ Access
 ------
 
 The APB port is an APB3 slave with a 17-bit byte address and 32-bit data.
-Address bits [1:0] are ignored. Register accesses complete with no wait
-state, and accesses to the table windows complete with at most 3 wait states.
+Address bits [1:0] are ignored. Register accesses and accesses to unmapped
+addresses complete with no wait state, and accesses to the table windows
+complete with at most 3 wait states.
 An access phase in the first cycle after reset takes one wait state (section
 8). Unmapped addresses answer with PSLVERR, and then a read returns zero and
 a write has no effect. Writes to read-only registers are ignored without an
@@ -812,6 +815,10 @@ CTRL holds the control bits below.
 A CTRL write that changes TILE_EN while RUN is set or STATUS.BUSY is set is
 refused whole, with PSLVERR and no effect. RUN and BUSY are taken as they are
 before the write, so one write can change TILE_EN and set RUN.
+
+While TILE_EN is clear the router's S moves on with the mesh but the tile's
+N does not. Before TILE_EN is set again, software writes S, read from STEP,
+into the tile's STEP register, so that the tile's next step is the router's.
 
 STEP
 ----
@@ -1170,7 +1177,8 @@ Performance
 
 The design targets are given below. They are measured at the ports of the
 router, with every link output live and its receiver returning each credit as
-early as a router does (section 3.1).
+early as a router does (section 3.1). The barrier figure is taken between
+rising edges at the pins of the routers.
 
 .. list-table::
    :header-rows: 1
