@@ -79,6 +79,9 @@ module pb_mesh_barrier
   logic                             protocol_err_q;
   logic                             armed_q;
   logic             [   STEP_W-1:0] step_q;
+  logic             [   STEP_W-1:0] step_next;
+  logic                             step_load;
+  logic                             armed_load;
 
   logic                             stop_hit;
   logic                             step_start;
@@ -88,7 +91,9 @@ module pb_mesh_barrier
   logic             [NUM_PORTS-1:0] seen;
   logic             [NUM_PORTS-1:0] feeders_seen;
   logic             [NUM_PORTS-1:0] issued_q;
+  logic                             issued_load;
   logic                             local_marker;
+  logic                             local_sent_load;
   logic                             local_sent_q;
   logic             [NUM_PORTS-1:0] sent;
   logic             [NUM_PORTS-1:0] marker_req_q;
@@ -96,6 +101,10 @@ module pb_mesh_barrier
   logic                             complete;
   logic                             flags_clear;
 
+  logic                             count_stop;
+  logic                             counting_load;
+  logic                             count_load;
+  logic                             cycles_load;
   logic                             counting_q;
   logic             [COUNTER_W-1:0] count_q;
   logic             [COUNTER_W-1:0] cycles_q;
@@ -172,19 +181,18 @@ module pb_mesh_barrier
   // ==========================================================================
   // Step number and ARMED
   // ==========================================================================
+  assign step_load  = regs_barrier_step_write || complete;
+  assign step_next  = regs_barrier_step_write ? regs_barrier_step_wdata : step_q + STEP_W'(1);
+  assign armed_load = step_load || step_start;
+
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      step_q  <= '0;
-      armed_q <= 1'b1;
-    end else if (regs_barrier_step_write) begin
-      step_q  <= regs_barrier_step_wdata;
-      armed_q <= 1'b1;
-    end else if (complete) begin
-      step_q  <= step_q + STEP_W'(1);
-      armed_q <= 1'b1;
-    end else if (step_start) begin
-      armed_q <= 1'b0;
-    end
+    if (!rst_n) step_q <= '0;
+    else if (step_load) step_q <= step_next;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) armed_q <= 1'b1;
+    else if (armed_load) armed_q <= step_load;
   end
 
   // ==========================================================================
@@ -212,20 +220,21 @@ module pb_mesh_barrier
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      marker_req_q <= '0;
-      issued_q     <= '0;
-      local_sent_q <= 1'b0;
-    end else begin
-      marker_req_q <= marker_req_next;
-      if (flags_clear) begin
-        issued_q     <= '0;
-        local_sent_q <= 1'b0;
-      end else begin
-        issued_q <= issued_q | switch_barrier_marker_sent;
-        if (local_marker) local_sent_q <= 1'b1;
-      end
-    end
+    if (!rst_n) marker_req_q <= '0;
+    else marker_req_q <= marker_req_next;
+  end
+
+  assign issued_load = flags_clear || (switch_barrier_marker_sent != '0);
+  assign local_sent_load = flags_clear || local_marker;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) issued_q <= '0;
+    else if (issued_load) issued_q <= flags_clear ? '0 : (issued_q | switch_barrier_marker_sent);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) local_sent_q <= 1'b0;
+    else if (local_sent_load) local_sent_q <= !flags_clear;
   end
 
   // ==========================================================================
@@ -233,22 +242,24 @@ module pb_mesh_barrier
   // ==========================================================================
   // Counts from the marker request, so the last barrier's length is
   // completion cycle minus request cycle
+  assign count_stop = complete || regs_barrier_step_write;
+  assign counting_load = marker_req || count_stop;
+  assign count_load = marker_req || (counting_q && !count_stop && !(&count_q));
+  assign cycles_load = complete && counting_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      counting_q <= 1'b0;
-      count_q    <= '0;
-      cycles_q   <= '0;
-    end else begin
-      if (marker_req) begin
-        counting_q <= 1'b1;
-        count_q    <= COUNTER_W'(1);
-      end else if (complete || regs_barrier_step_write) begin
-        counting_q <= 1'b0;
-      end else if (counting_q && !(&count_q)) begin
-        count_q <= count_q + COUNTER_W'(1);
-      end
-      if (complete && counting_q) cycles_q <= count_q;
-    end
+    if (!rst_n) counting_q <= 1'b0;
+    else if (counting_load) counting_q <= marker_req;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) count_q <= '0;
+    else if (count_load) count_q <= marker_req ? COUNTER_W'(1) : count_q + COUNTER_W'(1);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cycles_q <= '0;
+    else if (cycles_load) cycles_q <= count_q;
   end
 
   // ==========================================================================
