@@ -77,6 +77,8 @@ bind pb_mesh_router pb_mesh_router_chk #(
     .link_tx_valid          (link_tx_valid),
     .link_tx_flit           (link_tx_flit),
     .link_tx_credit         (link_tx_credit),
+    .link_rx_valid          (link_rx_valid),
+    .link_rx_flit           (link_rx_flit),
     .link_rx_credit         (link_rx_credit),
     .link_live_out          (link_live_out),
     .link_live_in           (link_live_in),

@@ -26,6 +26,11 @@ module pb_mesh_router_chk
     input logic          [NUM_LINKS-1:0] link_tx_valid,
     input pb_mesh_flit_t [NUM_LINKS-1:0] link_tx_flit,
     input logic          [NUM_LINKS-1:0] link_tx_credit,
+    input logic          [NUM_LINKS-1:0] link_rx_valid,
+    // Only the kind and step of an incoming flit are followed
+    /* verilator lint_off UNUSEDSIGNAL */
+    input pb_mesh_flit_t [NUM_LINKS-1:0] link_rx_flit,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic          [NUM_LINKS-1:0] link_rx_credit,
     input logic          [NUM_LINKS-1:0] link_live_out,
     input logic          [NUM_LINKS-1:0] link_live_in,
@@ -80,8 +85,12 @@ module pb_mesh_router_chk
   // STEP write, and its marker moves it to the next. FLUSH discards flits of
   // any step, so the order is not followed again until the next STEP write.
   // A STEP write with traffic still inside the router is not followed either.
+  // Nor is it followed once a link brings a flit out of that order, because
+  // a neighbour at another step passes its flits through this router.
   logic                                          order_on_q;
   logic              [NUM_LINKS-1:0][STEP_W-1:0] link_step_q;
+  logic              [NUM_LINKS-1:0][STEP_W-1:0] rx_step_q;
+  logic              [NUM_LINKS-1:0]             rx_out_of_step;
   logic              [   STEP_W-1:0]             port_step_q;
   // The axon is not part of the order
   /* verilator lint_off UNUSEDSIGNAL */
@@ -90,13 +99,31 @@ module pb_mesh_router_chk
 
   assign port_beat = m_axis_evt_tdata;
 
+  for (genvar l = 0; l < NUM_LINKS; l++) begin : g_rx_step
+    assign rx_out_of_step[l] = link_rx_valid[l] && link_rx_flit[l].step != rx_step_q[l];
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       order_on_q <= 1'b1;
     end else if (regs_barrier_step_write) begin
       order_on_q <= router_regs_empty && !regs_ctrl_flush;
-    end else if (regs_ctrl_flush) begin
+    end else if (regs_ctrl_flush || rx_out_of_step != '0) begin
       order_on_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_step_q <= '0;
+    end else if (regs_barrier_step_write) begin
+      rx_step_q <= {NUM_LINKS{regs_barrier_step_wdata}};
+    end else begin
+      for (int unsigned l = 0; l < NUM_LINKS; l++) begin
+        if (link_rx_valid[l] && link_rx_flit[l].kind == FLIT_MARKER) begin
+          rx_step_q[l] <= rx_step_q[l] + STEP_W'(1);
+        end
+      end
     end
   end
 
