@@ -235,6 +235,7 @@ class LinkModel:
         self.noise = False
         self.hold_probability = 0.0
         self.hold_longest = 8
+        self.frozen = False
         self.gap_probability = 0.0
         self.program = deque()
         self.reset()
@@ -397,7 +398,7 @@ class LinkModel:
             self.buffer.clear()
             self.wire_count = self.credits_usable = 0
             self.credit_cycles.clear()
-        elif self.buffer and self.buffer[0] <= cycle:
+        elif self.buffer and self.buffer[0] <= cycle and not self.frozen:
             self.buffer.popleft()
             self.credit = 1
             self.credit_cycles.append(cycle + 1)

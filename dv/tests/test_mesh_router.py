@@ -319,15 +319,29 @@ async def mesh_barrier_marker_full_output(dut):
     rng = env.random
     step = env.model.step
 
-    # The east receiver stalls long, so its output runs out of credit with
-    # the marker waiting behind the events
+    # The east receiver frees nothing until the router wants to send
+    # marker(S) east. Eight flits east use up the credit, so the marker
+    # finds the output full.
     east = env.links[EAST]
-    east.hold_probability = 1.0
-    east.hold_longest = 40
-    await env.load_tables({0: (0, 40)}, {k: (pick_mask(rng, env.model.regions[EAST], 1), k) for k in range(40)})
-    for k in range(3):
-        env.plan(step + k, [0])
-    await env.run_steps(3)
+    east.frozen = True
+    await env.load_tables({0: (0, mm.LINK_DEPTH)},
+                          {k: (pick_mask(rng, env.model.regions[EAST], 1), k) for k in range(mm.LINK_DEPTH)})
+    env.plan(step, [0])
+    for link in env.live_links:
+        link.send_steps({step: []})
+    await env.write_reg("STOP", regs.STOP_ENABLE | (step + 1))
+    await env.write_ctrl(run=True, tile_en=True)
+    wanted = regs.port_bits((WEST, LOCAL))
+    for _ in range(400):
+        seen = regs.status_field(await env.read_reg("STATUS"), regs.STATUS_SEEN_SHIFT)
+        if seen & wanted == wanted:
+            break
+    env.check(seen & wanted == wanted, f"SEEN reads {seen:#04x}, west and local never saw marker(S)")
+    env.check(east.next_marker == step, "marker(S) sent east without credit")
+    await env.wait_cycles(20)
+    east.frozen = False
+    await env.run_to_step(step + 1)
+    await env.write_ctrl(run=False, tile_en=True)
     await finish(env)
 
 
