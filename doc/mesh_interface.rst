@@ -671,7 +671,9 @@ The record staging register is cleared.
 
 While ``rst_n`` is low, ``s_axis_spk_tready``, ``m_axis_evt_tvalid``,
 ``link_tx_valid``, ``link_rx_credit``, ``link_live_out``, ``step_req`` and
-``s_apb_pready`` are low.
+``s_apb_pready`` are low. ``s_apb_prdata`` is zero and ``s_apb_pslverr`` is
+low in reset, and both keep these values until the access phase of the first
+access.
 
 The first cycle after reset is the cycle that ends with the first rising edge
 of ``clk`` at which ``rst_n`` is high. All the outputs above are driven from
@@ -705,7 +707,11 @@ Access
 The APB port is an APB3 slave with a 17-bit byte address and 32-bit data.
 Address bits [1:0] are ignored. Register accesses and accesses to unmapped
 addresses complete with no wait state, and accesses to the table windows
-complete with at most 3 wait states.
+complete with at most 3 wait states. PREADY is driven from a flop and is not
+gated by PSEL or PENABLE. It is high for one cycle, in the access phase that
+follows the setup phase of a register or unmapped access or the completion of
+a table access, so the master must keep PSEL and PENABLE high from each setup
+phase until PREADY, as APB requires.
 An access phase in the first cycle after reset takes one wait state (section
 8). Unmapped addresses answer with PSLVERR, and then a read returns zero and
 a write has no effect. Writes to read-only registers are ignored without an
