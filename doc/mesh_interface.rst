@@ -510,8 +510,11 @@ than as sampled at the start of the step.
        ``m_axis_evt_tvalid`` stays low.
    * - Marker
      - Consumed without being offered once every event ahead of it has been
-       accepted. The local output then counts as having sent the marker.
+       accepted. The local output then counts as having sent marker(S).
      - Consumed in the same way, one per cycle.
+
+A marker whose step differs from S, such as one left in the queue by a STEP
+write, is consumed in the same way but does not count as sent.
 
 A beat that is still waiting for ``m_axis_evt_tready`` when TILE_EN is
 cleared is withdrawn and counted in CNT_EVENTS_SUNK, and one that is waiting
@@ -602,8 +605,8 @@ feed each output are listed below. Edge inputs count as seen.
      - All five
 
 A link output sends the marker as soon as it is ready and then sets its sent
-flag. The local output sends the marker into the ejection queue and sets its
-sent flag when ejection consumes it (section 6). Edge outputs count as sent.
+flag. The local output sends the marker into the ejection queue and sets its sent
+flag when ejection consumes a marker whose step equals S (section 6). Edge outputs count as sent.
 
 The barrier completes in the cycle in which all five sent flags are set. S
 then increments, ARMED is set, and the seen and sent flags clear, which ends
@@ -719,8 +722,9 @@ error. Reserved bits read as zero and writes to them are ignored.
 
 The effect of a register write on STATUS, ERROR and the counters is visible
 to a read whose setup phase starts eight or more cycles after the write
-completes. Error flags are sticky until cleared by writing one, and a new
-error in the cycle of the clear wins.
+completes. A counter or error flag includes an event in a read whose setup
+phase starts eight or more cycles after the event. Error flags are sticky
+until cleared by writing one, and a new error in the cycle of the clear wins.
 
 Register map
 ------------
