@@ -351,9 +351,10 @@ Edges
 
 A port is an edge port when it faces outside the mesh, which the router works
 out from ``tile_x``, ``tile_y``, ``MESH_X`` and ``MESH_Y``. An edge output
-never sends and is never ready, and it counts as having sent every marker. An
-edge input ignores ``link_rx_valid``, ``link_rx_flit`` and ``link_live_in``
-and counts as having seen every marker. When ``MESH_X`` is 1, the east and
+never sends and is never ready, ignores ``link_tx_credit``, and counts as
+having sent every marker. An edge input ignores ``link_rx_valid``,
+``link_rx_flit`` and ``link_live_in`` and counts as having seen every marker.
+STATUS.LIVE still shows the registered ``link_live_in`` of an edge port. When ``MESH_X`` is 1, the east and
 west ports are both edge ports, and likewise for ``MESH_Y``.
 
 Routing
