@@ -136,9 +136,11 @@ module pb_mesh_input_chk
   a_last_copy_pops :
   assert property (input_switch_valid && switch_input_gnt != '0 && head_rest == '0 |-> pop);
 
+  // A sender that goes dead clears the buffer one cycle later, so the head is
+  // checked as filled rather than valid
   a_partial_grant :
   assert property (rst_n && side_active && input_switch_valid && switch_input_gnt != '0 && !pop
-                   |=> head_valid && input_switch_req == $past(
+                   |=> filled_q[0] && input_switch_req == $past(
       head_rest
   ) && entries[0][FLIT_W-1:0] == $past(
       entries[0][FLIT_W-1:0]
@@ -146,7 +148,7 @@ module pb_mesh_input_chk
 
   a_head_stable :
   assert property (rst_n && side_active && head_valid && !pop && switch_input_gnt == '0
-                   |=> head_valid && $stable(
+                   |=> filled_q[0] && $stable(
       entries[0]
   ));
 
