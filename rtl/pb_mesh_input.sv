@@ -86,6 +86,7 @@ module pb_mesh_input
   logic                           side_active;
   logic                           write_valid;
   pb_mesh_flit_t                  write_flit;
+  logic                           write_event;
   logic                           rx_valid_q;
 
   logic          [MESH_TILES-1:0] subtree_mask;
@@ -181,7 +182,8 @@ module pb_mesh_input
   // ==========================================================================
   // Split
   // ==========================================================================
-  // Bits outside this port's subtree are cut here and flagged once per flit
+  // Event bits outside this port's subtree are cut here and flagged once per
+  // flit
   always_comb begin
     subtree_mask = '0;
     for (int o = 0; o < NUM_PORTS; o++) begin
@@ -189,12 +191,16 @@ module pb_mesh_input
     end
   end
 
-  assign write_mask           = write_flit.mask & subtree_mask;
-  assign input_regs_err_route = write_valid && (write_flit.mask & ~subtree_mask) != '0;
+  // A marker keeps only its kind and step
+  assign write_event = write_flit.kind == FLIT_EVENT;
+  assign write_mask = write_event ? write_flit.mask & subtree_mask : '0;
+  assign input_regs_err_route = write_valid && write_event && (write_flit.mask & ~subtree_mask) != '0;
 
   always_comb begin
     write_entry           = '0;
-    write_entry.flit      = write_flit;
+    write_entry.flit.kind = write_flit.kind;
+    write_entry.flit.step = write_flit.step;
+    write_entry.flit.axon = write_event ? write_flit.axon : '0;
     write_entry.flit.mask = write_mask;
     for (int o = 0; o < NUM_PORTS; o++) begin
       write_entry.req[o] = SUBTREE[o] && (write_mask & switch_region[o]) != '0;
