@@ -90,10 +90,12 @@ module pb_mesh_output
   // ==========================================================================
   // Output register
   // ==========================================================================
-  // One cycle per grant, and nothing goes out to a receiver that is not live
+  // A grant implies a live receiver. link_live_in is the next registered live
+  // level, so a flit granted in the last cycle before that level falls is
+  // dropped and nothing goes out while it is low.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_q <= 1'b0;
-    else valid_q <= send && live_q;
+    else valid_q <= send && link_live_in;
   end
 
   always_ff @(posedge clk) begin

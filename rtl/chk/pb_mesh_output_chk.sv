@@ -80,7 +80,7 @@ module pb_mesh_output_chk
   assert property (switch_output_valid |-> output_switch_ready);
 
   a_register_valid :
-  assert property (rst_n |=> link_tx_valid == $past(switch_output_valid && live_q));
+  assert property (rst_n |=> link_tx_valid == ($past(switch_output_valid) && live_q));
 
   a_register_flit :
   assert property (rst_n && switch_output_valid |=> link_tx_flit == $past(switch_output_flit));
@@ -90,6 +90,9 @@ module pb_mesh_output_chk
 
   a_flush_silent :
   assert property (regs_ctrl_flush |-> !switch_output_valid);
+
+  a_silent_to_dead_receiver :
+  assert property (!live_q |-> !link_tx_valid && !output_regs_flit && !output_regs_marker);
 
   // ==========================================================================
   // Live and status

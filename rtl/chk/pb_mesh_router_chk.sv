@@ -193,7 +193,7 @@ module pb_mesh_router_chk
     ));
 
     a_silent_to_dead_receiver :
-    assert property (!live_q[l] && !$past(live_q[l]) |-> !link_tx_valid[l]);
+    assert property (!live_q[l] |-> !link_tx_valid[l]);
 
     a_silent_on_edge :
     assert property (link_edge[l] |-> !link_tx_valid[l]);
