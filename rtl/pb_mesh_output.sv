@@ -46,14 +46,17 @@ module pb_mesh_output
   // Live levels and credit input
   // ==========================================================================
   always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) live_out_q <= 1'b0;
+    else if (!live_out_q) live_out_q <= 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      live_out_q <= 1'b0;
-      live_q     <= 1'b0;
-      credit_q   <= 1'b0;
+      live_q   <= 1'b0;
+      credit_q <= 1'b0;
     end else begin
-      live_out_q <= 1'b1;
-      live_q     <= link_live_in;
-      credit_q   <= link_tx_credit;
+      live_q   <= link_live_in;
+      credit_q <= link_tx_credit;
     end
   end
 

@@ -44,6 +44,7 @@ module pb_mesh_switch
   // ==========================================================================
   // Region masks and edge flags
   // ==========================================================================
+  logic                                    loaded_q;
   logic [   NUM_PORTS-1:0][MESH_TILES-1:0] region_next;
   logic [   NUM_PORTS-1:0][MESH_TILES-1:0] region_q;
   logic [   NUM_LINKS-1:0]                 edge_next;
@@ -85,12 +86,18 @@ module pb_mesh_switch
     tile_x == '0, tile_y == '0, tile_x == COORD_W'(MESH_X - 1), tile_y == COORD_W'(MESH_Y - 1)
   };
 
-  // Loaded every cycle from the straps
+  // The straps are static out of reset, so the masks and flags are loaded
+  // once, in the first cycle after reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) loaded_q <= 1'b0;
+    else if (!loaded_q) loaded_q <= 1'b1;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       region_q <= '0;
       edge_q   <= '0;
-    end else begin
+    end else if (!loaded_q) begin
       region_q <= region_next;
       edge_q   <= edge_next;
     end
