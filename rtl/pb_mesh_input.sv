@@ -47,8 +47,8 @@ module pb_mesh_input
     output logic input_idle
 );
 
-  localparam bit IS_LOCAL = PORT == PORT_LOCAL;
-  localparam int unsigned DEPTH = IS_LOCAL ? LOCAL_DEPTH : LINK_DEPTH;
+  localparam bit IsLocal = PORT == PORT_LOCAL;
+  localparam int unsigned Depth = IsLocal ? LOCAL_DEPTH : LINK_DEPTH;
 
   // Outputs a flit arriving on a port may still take under X-first routing
   function automatic logic [NUM_PORTS-1:0] port_subtree(pb_mesh_port_e port);
@@ -73,12 +73,12 @@ module pb_mesh_input
     return subtree;
   endfunction
 
-  localparam logic [NUM_PORTS-1:0] SUBTREE = port_subtree(PORT);
+  localparam logic [NUM_PORTS-1:0] Subtree = port_subtree(PORT);
 
   typedef struct packed {
     logic [NUM_PORTS-1:0] req;
     pb_mesh_flit_t        flit;
-  } entry_t;
+  } input_entry_t;
 
   // ==========================================================================
   // Declarations
@@ -91,16 +91,16 @@ module pb_mesh_input
 
   logic          [MESH_TILES-1:0] subtree_mask;
   logic          [MESH_TILES-1:0] write_mask;
-  entry_t                         write_entry;
+  input_entry_t                   write_entry;
 
-  entry_t                         entry_q      [DEPTH];
-  logic          [     DEPTH-1:0] filled_q;
-  logic          [     DEPTH-1:0] filled_shift;
-  logic          [     DEPTH-1:0] filled_next;
-  logic          [     DEPTH-1:0] write_slot;
+  input_entry_t                   entry_q         [Depth];
+  logic          [     Depth-1:0] filled_q;
+  logic          [     Depth-1:0] filled_shift;
+  logic          [     Depth-1:0] filled_next;
+  logic          [     Depth-1:0] write_slot;
   logic                           filled_en;
 
-  entry_t                         head;
+  input_entry_t                   head;
   logic                           head_valid;
   logic                           head_event;
   logic          [ NUM_PORTS-1:0] head_rest;
@@ -108,7 +108,7 @@ module pb_mesh_input
   logic                           event_last;
   logic                           event_empty;
   logic                           marker_take;
-  logic                           marker_match;
+  logic                           head_step_match;
   logic                           flush_pop;
   logic                           pop;
 
@@ -119,19 +119,19 @@ module pb_mesh_input
   // ==========================================================================
   // Link and local sides
   // ==========================================================================
-  if (IS_LOCAL) begin : g_local_side
-    logic ready_q;
+  if (IsLocal) begin : g_local_side
+    logic inject_ready_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) ready_q <= 1'b0;
-      else ready_q <= !filled_next[DEPTH-1];
+      if (!rst_n) inject_ready_q <= 1'b0;
+      else inject_ready_q <= !filled_next[Depth-1];
     end
 
     assign side_active        = 1'b1;
-    assign write_valid        = inject_input_valid && ready_q;
+    assign write_valid        = inject_input_valid && inject_ready_q;
     assign write_flit         = inject_input_flit;
     assign rx_valid_q         = 1'b0;
-    assign input_inject_ready = ready_q;
+    assign input_inject_ready = inject_ready_q;
     assign link_rx_credit     = 1'b0;
 
     // The top ties the link side of the local input to zero
@@ -187,7 +187,7 @@ module pb_mesh_input
   always_comb begin
     subtree_mask = '0;
     for (int o = 0; o < NUM_PORTS; o++) begin
-      if (SUBTREE[o]) subtree_mask = subtree_mask | switch_region[o];
+      if (Subtree[o]) subtree_mask = subtree_mask | switch_region[o];
     end
   end
 
@@ -203,7 +203,7 @@ module pb_mesh_input
     write_entry.flit.axon = write_event ? write_flit.axon : '0;
     write_entry.flit.mask = write_mask;
     for (int o = 0; o < NUM_PORTS; o++) begin
-      write_entry.req[o] = SUBTREE[o] && (write_mask & switch_region[o]) != '0;
+      write_entry.req[o] = Subtree[o] && (write_mask & switch_region[o]) != '0;
     end
   end
 
@@ -213,7 +213,7 @@ module pb_mesh_input
   assign head = entry_q[0];
   assign head_valid = filled_q[0] && side_active;
   assign head_event = head.flit.kind == FLIT_EVENT;
-  assign marker_match = head.flit.step == barrier_step;
+  assign head_step_match = head.flit.step == barrier_step;
 
   assign input_switch_valid = head_valid && head_event && head.req != '0 && !hold_q
                             && !regs_ctrl_flush;
@@ -230,8 +230,8 @@ module pb_mesh_input
   assign flush_pop = head_valid && regs_ctrl_flush;
   assign pop = event_last || event_empty || marker_take || flush_pop;
 
-  assign input_regs_err_barrier_step = marker_take && !marker_match;
-  assign input_regs_drop = flush_pop || event_empty || (marker_take && !marker_match);
+  assign input_regs_err_barrier_step = marker_take && !head_step_match;
+  assign input_regs_drop = flush_pop || event_empty || (marker_take && !head_step_match);
 
   // ==========================================================================
   // Buffer
@@ -241,7 +241,7 @@ module pb_mesh_input
   assign filled_shift = pop ? filled_q >> 1 : filled_q;
 
   always_comb begin
-    for (int i = 0; i < DEPTH; i++) begin
+    for (int i = 0; i < Depth; i++) begin
       write_slot[i] = write_valid && !filled_shift[i] && (i == 0 || filled_shift[i-1]);
     end
   end
@@ -254,11 +254,11 @@ module pb_mesh_input
     else if (filled_en) filled_q <= filled_next;
   end
 
-  for (genvar i = 0; i < DEPTH; i++) begin : g_entry
-    entry_t entry_next;
-    logic   entry_en;
+  for (genvar i = 0; i < Depth; i++) begin : g_entry
+    input_entry_t entry_next;
+    logic entry_en;
 
-    if (i + 1 < DEPTH) begin : g_shift
+    if (i + 1 < Depth) begin : g_shift
       always_comb begin
         entry_next = head;
         entry_en   = 1'b0;
@@ -297,7 +297,7 @@ module pb_mesh_input
   // ==========================================================================
   // Barrier hold
   // ==========================================================================
-  assign hold_set   = marker_take && marker_match;
+  assign hold_set   = marker_take && head_step_match;
   assign hold_clear = barrier_input_release || regs_ctrl_flush;
 
   always_ff @(posedge clk or negedge rst_n) begin

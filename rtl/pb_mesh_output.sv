@@ -38,8 +38,8 @@ module pb_mesh_output
   logic          [CREDIT_W-1:0] credit_count_q;
   logic          [CREDIT_W-1:0] credit_count_next;
   logic                         credit_count_en;
-  logic                         valid_q;
-  pb_mesh_flit_t                flit_q;
+  logic                         tx_valid_q;
+  pb_mesh_flit_t                tx_flit_q;
   logic                         send;
 
   // ==========================================================================
@@ -97,23 +97,23 @@ module pb_mesh_output
   // level, so a flit granted in the last cycle before that level falls is
   // dropped and nothing goes out while it is low.
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) valid_q <= 1'b0;
-    else valid_q <= send && link_live_in;
+    if (!rst_n) tx_valid_q <= 1'b0;
+    else tx_valid_q <= send && link_live_in;
   end
 
   always_ff @(posedge clk) begin
-    if (send) flit_q <= switch_output_flit;
+    if (send) tx_flit_q <= switch_output_flit;
   end
 
-  assign link_tx_valid = valid_q;
-  assign link_tx_flit = flit_q;
+  assign link_tx_valid = tx_valid_q;
+  assign link_tx_flit = tx_flit_q;
 
   // ==========================================================================
   // Status
   // ==========================================================================
-  assign output_regs_flit = valid_q && flit_q.kind == FLIT_EVENT;
-  assign output_regs_marker = valid_q && flit_q.kind == FLIT_MARKER;
-  assign output_idle = !valid_q
+  assign output_regs_flit = tx_valid_q && tx_flit_q.kind == FLIT_EVENT;
+  assign output_regs_marker = tx_valid_q && tx_flit_q.kind == FLIT_MARKER;
+  assign output_idle = !tx_valid_q
                      && (credit_count_q == CREDIT_W'(LINK_DEPTH) || !live_q || switch_output_edge);
 
 endmodule

@@ -39,7 +39,7 @@ module pb_mesh_switch
     output logic [NUM_PORTS-1:0] switch_barrier_marker_sent
 );
 
-  localparam int unsigned MESH_USED = MESH_X * MESH_Y;
+  localparam int unsigned MeshUsed = MESH_X * MESH_Y;
 
   // ==========================================================================
   // Region masks and edge flags
@@ -68,7 +68,7 @@ module pb_mesh_switch
     localparam int unsigned TileX = t % MESH_X;
     localparam int unsigned TileY = t / MESH_X;
 
-    if (t < MESH_USED) begin : g_used
+    if (t < MeshUsed) begin : g_used
       assign region_next[PORT_EAST][t]  = column_above[TileX];
       assign region_next[PORT_WEST][t]  = column_below[TileX];
       assign region_next[PORT_NORTH][t] = column_at[TileX] && row_above[TileY];
@@ -111,16 +111,16 @@ module pb_mesh_switch
   // ==========================================================================
   // One round-robin arbiter per output, all five in parallel. A head may win
   // any subset of its outputs in the same cycle.
-  logic          [NUM_PORTS-1:0]                ready;
+  logic          [NUM_PORTS-1:0]                output_ready;
   logic          [NUM_PORTS-1:0]                marker_send;
   logic          [NUM_PORTS-1:0][NUM_PORTS-1:0] candidate;
   logic          [NUM_PORTS-1:0][NUM_PORTS-1:0] grant;
   logic          [NUM_PORTS-1:0][NUM_PORTS-1:0] priority_q;
   logic          [NUM_PORTS-1:0]                granted;
-  pb_mesh_flit_t [NUM_PORTS-1:0]                port_flit;
+  pb_mesh_flit_t [NUM_PORTS-1:0]                copy_flit;
   pb_mesh_flit_t                                marker_flit;
 
-  assign ready = {eject_switch_ready, output_switch_ready};
+  assign output_ready = {eject_switch_ready, output_switch_ready};
 
   for (genvar o = 0; o < NUM_PORTS; o++) begin : g_output
     logic [NUM_PORTS-1:0] upper;
@@ -138,8 +138,8 @@ module pb_mesh_switch
     assign any_first = candidate[o] & (~candidate[o] + 1'b1);
 
     // A marker request holds off events even while the output is not ready
-    assign marker_send[o] = barrier_switch_marker_req[o] && ready[o];
-    assign grant[o] = (ready[o] && !barrier_switch_marker_req[o])
+    assign marker_send[o] = barrier_switch_marker_req[o] && output_ready[o];
+    assign grant[o] = (output_ready[o] && !barrier_switch_marker_req[o])
                     ? (upper != '0 ? upper_first : any_first) : '0;
     assign granted[o] = grant[o] != '0;
 
@@ -155,12 +155,12 @@ module pb_mesh_switch
 
     // Crossbar, with the copy cut to the output's region
     always_comb begin
-      port_flit[o] = '0;
+      copy_flit[o] = '0;
       for (int i = 0; i < NUM_PORTS; i++) begin
-        if (grant[o][i]) port_flit[o] = port_flit[o] | input_switch_flit[i];
+        if (grant[o][i]) copy_flit[o] = copy_flit[o] | input_switch_flit[i];
       end
-      port_flit[o].mask = port_flit[o].mask & region_q[o];
-      if (marker_send[o]) port_flit[o] = marker_flit;
+      copy_flit[o].mask = copy_flit[o].mask & region_q[o];
+      if (marker_send[o]) copy_flit[o] = marker_flit;
     end
   end
 
@@ -180,10 +180,10 @@ module pb_mesh_switch
   // ==========================================================================
   for (genvar l = 0; l < NUM_LINKS; l++) begin : g_link
     assign switch_output_valid[l] = granted[l] || marker_send[l];
-    assign switch_output_flit[l]  = port_flit[l];
+    assign switch_output_flit[l]  = copy_flit[l];
   end
 
   assign switch_eject_valid = granted[PORT_LOCAL] || marker_send[PORT_LOCAL];
-  assign switch_eject_flit  = port_flit[PORT_LOCAL];
+  assign switch_eject_flit  = copy_flit[PORT_LOCAL];
 
 endmodule

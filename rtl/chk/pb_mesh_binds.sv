@@ -177,8 +177,8 @@ bind pb_mesh_regs pb_mesh_regs_chk #(
 
 bind pb_mesh_input pb_mesh_input_chk #(
     .PORT   (PORT),
-    .DEPTH  (DEPTH),
-    .SUBTREE(SUBTREE)
+    .DEPTH  (Depth),
+    .SUBTREE(Subtree)
 ) u_pb_mesh_input_chk (
     .clk                        (clk),
     .rst_n                      (rst_n),
@@ -205,7 +205,7 @@ bind pb_mesh_input pb_mesh_input_chk #(
     .head_valid                 (head_valid),
     .head_event                 (head_event),
     .marker_take                (marker_take),
-    .marker_match               (marker_match),
+    .head_step_match            (head_step_match),
     .pop                        (pop),
     .hold_q                     (hold_q)
 );

@@ -11,8 +11,8 @@ module pb_mesh_input_chk
     parameter  pb_mesh_port_e                 PORT    = PORT_LOCAL,
     parameter  int unsigned                   DEPTH   = LOCAL_DEPTH,
     parameter  logic          [NUM_PORTS-1:0] SUBTREE = '1,
-    localparam int unsigned                   ENTRY_W = NUM_PORTS + FLIT_W,
-    localparam int unsigned                   COUNT_W = $clog2(DEPTH + 2) + 1
+    localparam int unsigned                   EntryW  = NUM_PORTS + FLIT_W,
+    localparam int unsigned                   CountW  = $clog2(DEPTH + 2) + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -37,36 +37,36 @@ module pb_mesh_input_chk
     input logic                 input_idle,
 
     // Internal
-    input logic               side_active,
-    input logic               write_valid,
-    input logic               rx_valid_q,
-    input logic [  DEPTH-1:0] filled_q,
-    input logic [ENTRY_W-1:0] entry_q     [DEPTH],
-    input logic               head_valid,
-    input logic               head_event,
-    input logic               marker_take,
-    input logic               marker_match,
-    input logic               pop,
-    input logic               hold_q
+    input logic              side_active,
+    input logic              write_valid,
+    input logic              rx_valid_q,
+    input logic [ DEPTH-1:0] filled_q,
+    input logic [EntryW-1:0] entry_q        [DEPTH],
+    input logic              head_valid,
+    input logic              head_event,
+    input logic              marker_take,
+    input logic              head_step_match,
+    input logic              pop,
+    input logic              hold_q
 );
 
-  localparam bit IS_LOCAL = PORT == PORT_LOCAL;
+  localparam bit IsLocal = PORT == PORT_LOCAL;
 
   default clocking @(posedge clk);
   endclocking
 
   default disable iff (!rst_n);
 
-  logic [  COUNT_W-1:0]              occupancy;
-  logic [NUM_PORTS-1:0]              head_rest;
-  logic [    DEPTH-1:0][ENTRY_W-1:0] entries;
+  logic [   CountW-1:0]             occupancy;
+  logic [NUM_PORTS-1:0]             head_rest;
+  logic [    DEPTH-1:0][EntryW-1:0] entries;
 
   // Packed copy of the buffer, for $past
   for (genvar i = 0; i < DEPTH; i++) begin : g_entries
     assign entries[i] = entry_q[i];
   end
 
-  assign occupancy = COUNT_W'($countones(filled_q));
+  assign occupancy = CountW'($countones(filled_q));
   assign head_rest = input_switch_req & ~switch_input_gnt;
 
   // ==========================================================================
@@ -89,9 +89,9 @@ module pb_mesh_input_chk
   a_occupancy_step :
   assert property (rst_n && side_active |=> occupancy == $past(
       occupancy
-  ) + COUNT_W'($past(
+  ) + CountW'($past(
       write_valid
-  )) - COUNT_W'($past(
+  )) - CountW'($past(
       pop
   )));
 
@@ -169,7 +169,7 @@ module pb_mesh_input_chk
   assert property (hold_q && !regs_ctrl_flush |-> !pop);
 
   a_hold_sets_on_marker :
-  assert property (rst_n && !hold_q ##1 hold_q |-> $past(marker_take && marker_match));
+  assert property (rst_n && !hold_q ##1 hold_q |-> $past(marker_take && head_step_match));
 
   a_hold_clears :
   assert property (rst_n && hold_q && (barrier_input_release || regs_ctrl_flush) |=> !hold_q);
@@ -178,7 +178,7 @@ module pb_mesh_input_chk
   assert property (head_valid && !head_event && !hold_q |-> pop);
 
   a_wrong_step_marker :
-  assert property (input_regs_err_barrier_step == (marker_take && !marker_match));
+  assert property (input_regs_err_barrier_step == (marker_take && !head_step_match));
 
   // ==========================================================================
   // Flush and drops
@@ -198,7 +198,7 @@ module pb_mesh_input_chk
   // ==========================================================================
   // Sides
   // ==========================================================================
-  if (IS_LOCAL) begin : g_local
+  if (IsLocal) begin : g_local
     a_no_credit :
     assert property (!link_rx_credit);
 
@@ -222,7 +222,7 @@ module pb_mesh_input_chk
     // Entries, the input register and unreturned credits never exceed the
     // sender's credits.
     a_credit_invariant :
-    assert property (occupancy + COUNT_W'(rx_valid_q) + COUNT_W'(link_rx_credit) <= COUNT_W'(
+    assert property (occupancy + CountW'(rx_valid_q) + CountW'(link_rx_credit) <= CountW'(
         LINK_DEPTH));
 
     a_register_from_link :

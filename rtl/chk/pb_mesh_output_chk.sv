@@ -36,11 +36,11 @@ module pb_mesh_output_chk
 
   default disable iff (!rst_n);
 
-  localparam int unsigned COUNT_W = CREDIT_W + 1;
+  localparam int unsigned CountW = CREDIT_W + 1;
 
-  logic [COUNT_W-1:0] credit_total;
+  logic [CountW-1:0] credit_total;
 
-  assign credit_total = COUNT_W'(credit_count_q) + COUNT_W'(link_tx_valid);
+  assign credit_total = CountW'(credit_count_q) + CountW'(link_tx_valid);
 
   // ==========================================================================
   // Credit counter
@@ -67,7 +67,7 @@ module pb_mesh_output_chk
 
   // The flit in the output register still holds the credit it took
   a_in_flight :
-  assert property (live_q |-> credit_total <= COUNT_W'(LINK_DEPTH));
+  assert property (live_q |-> credit_total <= CountW'(LINK_DEPTH));
 
   // ==========================================================================
   // Handshake

@@ -33,7 +33,7 @@ module pb_mesh_switch_chk
     input logic          [NUM_PORTS-1:0]                 switch_barrier_marker_sent
 );
 
-  localparam int unsigned MESH_USED = MESH_X * MESH_Y;
+  localparam int unsigned MeshUsed = MESH_X * MESH_Y;
 
   default clocking @(posedge clk);
   endclocking
@@ -126,7 +126,7 @@ module pb_mesh_switch_chk
   always_comb begin
     mesh_used    = '0;
     region_union = '0;
-    for (int t = 0; t < MESH_USED; t++) mesh_used[t] = 1'b1;
+    for (int t = 0; t < MeshUsed; t++) mesh_used[t] = 1'b1;
     for (int o = 0; o < NUM_PORTS; o++) region_union = region_union | switch_region[o];
     tile_bit = MESH_TILES'(1) << (int'(tile_y) * MESH_X + int'(tile_x));
   end
