@@ -92,6 +92,7 @@ module pb_mesh_input
   logic          [MESH_TILES-1:0] subtree_mask;
   logic          [MESH_TILES-1:0] write_mask;
   input_entry_t                   write_entry;
+  logic                           route_error;
 
   input_entry_t                   entry_q         [Depth];
   logic          [     Depth-1:0] filled_q;
@@ -111,10 +112,16 @@ module pb_mesh_input
   logic                           head_step_match;
   logic                           flush_pop;
   logic                           pop;
+  logic                           step_error;
+  logic                           drop;
 
   logic                           hold_q;
   logic                           hold_set;
   logic                           hold_clear;
+
+  logic                           route_error_q;
+  logic                           step_error_q;
+  logic                           drop_q;
 
   // ==========================================================================
   // Link and local sides
@@ -182,8 +189,6 @@ module pb_mesh_input
   // ==========================================================================
   // Split
   // ==========================================================================
-  // Event bits outside this port's subtree are cut here and flagged once per
-  // flit
   always_comb begin
     subtree_mask = '0;
     for (int o = 0; o < NUM_PORTS; o++) begin
@@ -193,8 +198,7 @@ module pb_mesh_input
 
   // A marker keeps only its kind and step
   assign write_event = write_flit.kind == FLIT_EVENT;
-  assign write_mask = write_event ? write_flit.mask & subtree_mask : '0;
-  assign input_regs_err_route = write_valid && write_event && (write_flit.mask & ~subtree_mask) != '0;
+  assign write_mask  = write_event ? write_flit.mask & subtree_mask : '0;
 
   always_comb begin
     write_entry           = '0;
@@ -205,6 +209,14 @@ module pb_mesh_input
     for (int o = 0; o < NUM_PORTS; o++) begin
       write_entry.req[o] = Subtree[o] && (write_mask & switch_region[o]) != '0;
     end
+  end
+
+  // Event bits outside the subtree are flagged once per flit. The subtree of
+  // the local input is every region, so only the links check.
+  if (IsLocal) begin : g_local_route
+    assign route_error = 1'b0;
+  end else begin : g_link_route
+    assign route_error = write_valid && write_event && (write_flit.mask & ~subtree_mask) != '0;
   end
 
   // ==========================================================================
@@ -230,8 +242,8 @@ module pb_mesh_input
   assign flush_pop = head_valid && regs_ctrl_flush;
   assign pop = event_last || event_empty || marker_take || flush_pop;
 
-  assign input_regs_err_barrier_step = marker_take && !head_step_match;
-  assign input_regs_drop = flush_pop || event_empty || (marker_take && !head_step_match);
+  assign step_error = marker_take && !head_step_match;
+  assign drop = flush_pop || event_empty || step_error;
 
   // ==========================================================================
   // Buffer
@@ -306,5 +318,24 @@ module pb_mesh_input
   end
 
   assign input_barrier_seen = hold_q;
+
+  // ==========================================================================
+  // Counter pulses
+  // ==========================================================================
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      route_error_q <= 1'b0;
+      step_error_q  <= 1'b0;
+      drop_q        <= 1'b0;
+    end else begin
+      route_error_q <= route_error;
+      step_error_q  <= step_error;
+      drop_q        <= drop;
+    end
+  end
+
+  assign input_regs_err_route        = route_error_q;
+  assign input_regs_err_barrier_step = step_error_q;
+  assign input_regs_drop             = drop_q;
 
 endmodule

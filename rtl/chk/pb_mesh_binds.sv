@@ -200,6 +200,7 @@ bind pb_mesh_input pb_mesh_input_chk #(
     .side_active                (side_active),
     .write_valid                (write_valid),
     .rx_valid_q                 (rx_valid_q),
+    .route_error                (route_error),
     .filled_q                   (filled_q),
     .entry_q                    (entry_q),
     .head_valid                 (head_valid),
@@ -207,6 +208,8 @@ bind pb_mesh_input pb_mesh_input_chk #(
     .marker_take                (marker_take),
     .head_step_match            (head_step_match),
     .pop                        (pop),
+    .step_error                 (step_error),
+    .drop                       (drop),
     .hold_q                     (hold_q)
 );
 

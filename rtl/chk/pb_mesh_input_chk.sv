@@ -40,6 +40,7 @@ module pb_mesh_input_chk
     input logic              side_active,
     input logic              write_valid,
     input logic              rx_valid_q,
+    input logic              route_error,
     input logic [ DEPTH-1:0] filled_q,
     input logic [EntryW-1:0] entry_q        [DEPTH],
     input logic              head_valid,
@@ -47,6 +48,8 @@ module pb_mesh_input_chk
     input logic              marker_take,
     input logic              head_step_match,
     input logic              pop,
+    input logic              step_error,
+    input logic              drop,
     input logic              hold_q
 );
 
@@ -153,8 +156,7 @@ module pb_mesh_input_chk
   ));
 
   a_empty_request_drops :
-  assert property (head_valid && head_event && input_switch_req == '0 && !hold_q |-> pop
-                   && input_regs_drop);
+  assert property (head_valid && head_event && input_switch_req == '0 && !hold_q |-> pop && drop);
 
   // ==========================================================================
   // Marker hold
@@ -178,22 +180,34 @@ module pb_mesh_input_chk
   assert property (head_valid && !head_event && !hold_q |-> pop);
 
   a_wrong_step_marker :
-  assert property (input_regs_err_barrier_step == (marker_take && !head_step_match));
+  assert property (step_error == (marker_take && !head_step_match));
 
   // ==========================================================================
   // Flush and drops
   // ==========================================================================
   a_flush_pops :
-  assert property (regs_ctrl_flush && head_valid |-> pop && input_regs_drop);
+  assert property (regs_ctrl_flush && head_valid |-> pop && drop);
 
   a_flush_silent :
   assert property (regs_ctrl_flush |-> switch_input_gnt == '0);
 
   a_drop_needs_pop :
-  assert property (input_regs_drop |-> pop);
+  assert property (drop |-> pop);
 
   a_route_error_on_write :
-  assert property (input_regs_err_route |-> write_valid);
+  assert property (route_error |-> write_valid);
+
+  // ==========================================================================
+  // Counter pulses
+  // ==========================================================================
+  a_pulses_registered :
+  assert property (rst_n |=> input_regs_err_route == $past(
+      route_error
+  ) && input_regs_err_barrier_step == $past(
+      step_error
+  ) && input_regs_drop == $past(
+      drop
+  ));
 
   // ==========================================================================
   // Sides
@@ -201,6 +215,9 @@ module pb_mesh_input_chk
   if (IsLocal) begin : g_local
     a_no_credit :
     assert property (!link_rx_credit);
+
+    a_no_route_error :
+    assert property (!route_error);
 
     a_write_on_handshake :
     assert property (write_valid == (inject_input_valid && input_inject_ready));
