@@ -38,12 +38,14 @@ module pb_mesh_output
   logic          [CREDIT_W-1:0] credit_count_q;
   logic          [CREDIT_W-1:0] credit_count_next;
   logic                         credit_count_en;
+  logic                         ready_q;
+  logic                         ready_next;
+  logic                         send;
   logic                         tx_valid_q;
   logic                         tx_valid_next;
   pb_mesh_flit_t                tx_flit_q;
   logic                         sent_event_q;
   logic                         sent_marker_q;
-  logic                         send;
 
   // ==========================================================================
   // Live levels and credit input
@@ -69,10 +71,13 @@ module pb_mesh_output
   // ==========================================================================
   // Credit counter
   // ==========================================================================
-  // Held full while the receiver is not live, so credits in flight from
-  // before its reset are ignored.
-  assign send = switch_output_valid;
+  // Ready is set from the FLUSH flop, so it falls one cycle after FLUSH
+  // rises. Only a marker can be granted in that cycle, because the inputs
+  // offer nothing under FLUSH, and it is dropped here with its credit.
+  assign send = switch_output_valid && !regs_ctrl_flush;
 
+  // Held full while the receiver is not live, so credits in flight from
+  // before its reset are ignored
   always_comb begin
     credit_count_next = credit_count_q;
     if (!live_q) begin
@@ -90,15 +95,26 @@ module pb_mesh_output
     else if (credit_count_en) credit_count_q <= credit_count_next;
   end
 
-  assign output_switch_ready = credit_count_q != '0 && live_q && !switch_output_edge
-                             && !regs_ctrl_flush;
+  // ==========================================================================
+  // Ready
+  // ==========================================================================
+  // link_live_in is the next registered live level. The edge flags are loaded
+  // in the first cycle after reset, so ready waits for live_out_q.
+  assign ready_next = credit_count_next != '0 && link_live_in && live_out_q && !switch_output_edge
+                    && !regs_ctrl_flush;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ready_q <= 1'b0;
+    else ready_q <= ready_next;
+  end
+
+  assign output_switch_ready = ready_q;
 
   // ==========================================================================
   // Output register
   // ==========================================================================
-  // A grant implies a live receiver. link_live_in is the next registered live
-  // level, so a flit granted in the last cycle before that level falls is
-  // dropped and nothing goes out while it is low.
+  // A flit granted in the last cycle before the registered live level falls
+  // is dropped, so nothing goes out while that level is low.
   assign tx_valid_next = send && link_live_in;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -255,5 +255,6 @@ bind pb_mesh_output pb_mesh_output_chk u_pb_mesh_output_chk (
     .output_idle        (output_idle),
     .live_q             (live_q),
     .credit_q           (credit_q),
-    .credit_count_q     (credit_count_q)
+    .credit_count_q     (credit_count_q),
+    .send               (send)
 );

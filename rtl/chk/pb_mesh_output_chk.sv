@@ -28,7 +28,8 @@ module pb_mesh_output_chk
     // Internal
     input logic                live_q,
     input logic                credit_q,
-    input logic [CREDIT_W-1:0] credit_count_q
+    input logic [CREDIT_W-1:0] credit_count_q,
+    input logic                send
 );
 
   default clocking @(posedge clk);
@@ -52,7 +53,7 @@ module pb_mesh_output_chk
   assert property (rst_n && live_q |=> credit_count_q == $past(
       credit_count_q
   ) - CREDIT_W'($past(
-      switch_output_valid
+      send
   )) + CREDIT_W'($past(
       credit_q
   )));
@@ -62,8 +63,7 @@ module pb_mesh_output_chk
 
   // A credit with the counter full means the receiver returned one too many
   a_no_credit_overflow :
-  assert property (live_q && credit_q && !switch_output_valid |-> credit_count_q < CREDIT_W'(
-      LINK_DEPTH));
+  assert property (live_q && credit_q && !send |-> credit_count_q < CREDIT_W'(LINK_DEPTH));
 
   // The flit in the output register still holds the credit it took
   a_in_flight :
@@ -72,24 +72,32 @@ module pb_mesh_output_chk
   // ==========================================================================
   // Handshake
   // ==========================================================================
+  // Ready comes from one flop. It follows the counter and the live level
+  // exactly, and FLUSH one cycle late.
   a_ready :
-  assert property (output_switch_ready == (credit_count_q != '0 && live_q && !switch_output_edge
-                                           && !regs_ctrl_flush));
+  assert property (rst_n |=> output_switch_ready == (credit_count_q != '0 && live_q
+                                                     && !switch_output_edge && $past(
+      link_live_out && !regs_ctrl_flush
+  )));
 
   a_send_needs_ready :
   assert property (switch_output_valid |-> output_switch_ready);
 
+  a_send :
+  assert property (send == (switch_output_valid && !regs_ctrl_flush));
+
   a_register_valid :
-  assert property (rst_n |=> link_tx_valid == ($past(switch_output_valid) && live_q));
+  assert property (rst_n |=> link_tx_valid == ($past(send) && live_q));
 
   a_register_flit :
-  assert property (rst_n && switch_output_valid |=> link_tx_flit == $past(switch_output_flit));
+  assert property (rst_n && send |=> link_tx_flit == $past(switch_output_flit));
 
   a_edge_silent :
   assert property (switch_output_edge |-> !output_switch_ready && !switch_output_valid);
 
+  // A marker granted in the first cycle of FLUSH is dropped
   a_flush_silent :
-  assert property (regs_ctrl_flush |-> !switch_output_valid);
+  assert property (rst_n && regs_ctrl_flush |=> !link_tx_valid && !output_switch_ready);
 
   a_silent_to_dead_receiver :
   assert property (!live_q |-> !link_tx_valid && !output_regs_flit && !output_regs_marker);
