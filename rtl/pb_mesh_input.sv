@@ -47,9 +47,6 @@ module pb_mesh_input
     output logic input_idle
 );
 
-  localparam bit IsLocal = PORT == PORT_LOCAL;
-  localparam int unsigned Depth = IsLocal ? LOCAL_DEPTH : LINK_DEPTH;
-
   // Outputs a flit arriving on a port may still take under X-first routing
   function automatic logic [NUM_PORTS-1:0] port_subtree(pb_mesh_port_e port);
     logic [NUM_PORTS-1:0] subtree;
@@ -73,6 +70,12 @@ module pb_mesh_input
     return subtree;
   endfunction
 
+  // The head register is one place of the buffer and the store holds the rest
+  localparam bit IsLocal = PORT == PORT_LOCAL;
+  localparam int unsigned Depth = IsLocal ? LOCAL_DEPTH : LINK_DEPTH;
+  localparam int unsigned StoreDepth = Depth - 1;
+  localparam int unsigned StorePtrW = StoreDepth > 1 ? $clog2(StoreDepth) : 1;
+  localparam int unsigned StoreCountW = $clog2(StoreDepth + 1);
   localparam logic [NUM_PORTS-1:0] Subtree = port_subtree(PORT);
 
   typedef struct packed {
@@ -80,48 +83,59 @@ module pb_mesh_input
     pb_mesh_flit_t        flit;
   } input_entry_t;
 
+  function automatic logic [StorePtrW-1:0] store_ptr_next(logic [StorePtrW-1:0] ptr);
+    return (ptr == StorePtrW'(StoreDepth - 1)) ? '0 : ptr + StorePtrW'(1);
+  endfunction
+
   // ==========================================================================
   // Declarations
   // ==========================================================================
-  logic                           side_active;
-  logic                           write_valid;
-  pb_mesh_flit_t                  write_flit;
-  logic                           write_event;
-  logic                           rx_valid_q;
+  logic                            side_active;
+  logic                            write_valid;
+  pb_mesh_flit_t                   write_flit;
+  logic                            write_event;
+  logic                            rx_valid_q;
 
-  logic          [MESH_TILES-1:0] subtree_mask;
-  logic          [MESH_TILES-1:0] write_mask;
-  input_entry_t                   write_entry;
-  logic                           route_error;
+  logic          [ MESH_TILES-1:0] subtree_mask;
+  logic          [ MESH_TILES-1:0] write_mask;
+  input_entry_t                    write_entry;
+  logic                            route_error;
 
-  input_entry_t                   entry_q         [Depth];
-  logic          [     Depth-1:0] filled_q;
-  logic          [     Depth-1:0] filled_shift;
-  logic          [     Depth-1:0] filled_next;
-  logic          [     Depth-1:0] write_slot;
-  logic                           filled_en;
+  input_entry_t                    store_q           [StoreDepth];
+  logic          [  StorePtrW-1:0] store_read_ptr_q;
+  logic          [  StorePtrW-1:0] store_write_ptr_q;
+  logic          [StoreCountW-1:0] store_count_q;
+  logic          [StoreCountW-1:0] store_count_next;
+  logic                            store_empty;
+  logic                            store_push;
+  logic                            store_pop;
 
-  input_entry_t                   head;
-  logic                           head_valid;
-  logic                           head_event;
-  logic          [ NUM_PORTS-1:0] head_rest;
-  logic                           head_update;
-  logic                           event_last;
-  logic                           event_empty;
-  logic                           marker_take;
-  logic                           head_step_match;
-  logic                           flush_pop;
-  logic                           pop;
-  logic                           step_error;
-  logic                           drop;
+  logic                            head_filled_q;
+  pb_mesh_flit_t                   head_flit_q;
+  logic          [  NUM_PORTS-1:0] head_pending_q;
+  input_entry_t                    head_entry_next;
+  logic                            head_open;
+  logic                            head_load;
+  logic                            head_valid;
+  logic                            head_event;
+  logic          [  NUM_PORTS-1:0] head_rest;
+  logic                            head_partial;
+  logic                            head_step_match;
+  logic                            event_last;
+  logic                            event_empty;
+  logic                            marker_take;
+  logic                            flush_pop;
+  logic                            pop;
+  logic                            step_error;
+  logic                            drop;
 
-  logic                           hold_q;
-  logic                           hold_set;
-  logic                           hold_clear;
+  logic                            hold_q;
+  logic                            hold_set;
+  logic                            hold_clear;
 
-  logic                           route_error_q;
-  logic                           step_error_q;
-  logic                           drop_q;
+  logic                            route_error_q;
+  logic                            step_error_q;
+  logic                            drop_q;
 
   // ==========================================================================
   // Link and local sides
@@ -131,7 +145,7 @@ module pb_mesh_input
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) inject_ready_q <= 1'b0;
-      else inject_ready_q <= !filled_next[Depth-1];
+      else inject_ready_q <= store_count_next != StoreCountW'(StoreDepth);
     end
 
     assign side_active        = 1'b1;
@@ -222,22 +236,22 @@ module pb_mesh_input
   // ==========================================================================
   // Head
   // ==========================================================================
-  assign head = entry_q[0];
-  assign head_valid = filled_q[0] && side_active;
-  assign head_event = head.flit.kind == FLIT_EVENT;
-  assign head_step_match = head.flit.step == barrier_step;
+  assign head_valid = head_filled_q && side_active;
+  assign head_event = head_flit_q.kind == FLIT_EVENT;
+  assign head_step_match = head_flit_q.step == barrier_step;
 
-  assign input_switch_valid = head_valid && head_event && head.req != '0 && !hold_q
+  assign input_switch_valid = head_valid && head_event && head_pending_q != '0 && !hold_q
                             && !regs_ctrl_flush;
-  assign input_switch_req = head.req;
-  assign input_switch_flit = head.flit;
+  assign input_switch_req = head_pending_q;
+  assign input_switch_flit = head_flit_q;
 
   // A head leaves on the grant of its last pending copy
-  assign head_rest = head.req & ~switch_input_gnt;
+  assign head_rest = head_pending_q & ~switch_input_gnt;
   assign event_last = input_switch_valid && head_rest == '0;
-  assign head_update = input_switch_valid && switch_input_gnt != '0 && !event_last;
+  assign head_partial = input_switch_valid && switch_input_gnt != '0 && !event_last;
 
-  assign event_empty = head_valid && head_event && head.req == '0 && !hold_q && !regs_ctrl_flush;
+  assign event_empty = head_valid && head_event && head_pending_q == '0 && !hold_q
+                     && !regs_ctrl_flush;
   assign marker_take = head_valid && !head_event && !hold_q && !regs_ctrl_flush;
   assign flush_pop = head_valid && regs_ctrl_flush;
   assign pop = event_last || event_empty || marker_take || flush_pop;
@@ -248,63 +262,60 @@ module pb_mesh_input
   // ==========================================================================
   // Buffer
   // ==========================================================================
-  // Entry 0 is the head. A pop shifts every entry down by one, and a write
-  // lands in the first free entry after the shift.
-  assign filled_shift = pop ? filled_q >> 1 : filled_q;
+  // The head register is refilled from the oldest store entry, or straight
+  // from the write when the store is empty, so a flit written into an empty
+  // buffer is at the head in the next cycle.
+  assign store_empty = store_count_q == '0;
+  assign head_open = !head_filled_q || pop;
+  assign head_load = head_open && (!store_empty || write_valid);
+  assign head_entry_next = store_empty ? write_entry : store_q[store_read_ptr_q];
+  assign store_push = write_valid && !(store_empty && head_open);
+  assign store_pop = head_open && !store_empty;
 
   always_comb begin
-    for (int i = 0; i < Depth; i++) begin
-      write_slot[i] = write_valid && !filled_shift[i] && (i == 0 || filled_shift[i-1]);
-    end
+    store_count_next = store_count_q;
+    if (store_push && !store_pop) store_count_next = store_count_q + StoreCountW'(1);
+    if (store_pop && !store_push) store_count_next = store_count_q - StoreCountW'(1);
   end
-
-  assign filled_next = side_active ? filled_shift | write_slot : '0;
-  assign filled_en   = pop || write_valid || !side_active;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) filled_q <= '0;
-    else if (filled_en) filled_q <= filled_next;
+    if (!rst_n) begin
+      head_filled_q     <= 1'b0;
+      store_count_q     <= '0;
+      store_read_ptr_q  <= '0;
+      store_write_ptr_q <= '0;
+    end else if (!side_active) begin
+      head_filled_q     <= 1'b0;
+      store_count_q     <= '0;
+      store_read_ptr_q  <= '0;
+      store_write_ptr_q <= '0;
+    end else begin
+      if (head_open) head_filled_q <= head_load;
+      if (store_push != store_pop) store_count_q <= store_count_next;
+      if (store_pop) store_read_ptr_q <= store_ptr_next(store_read_ptr_q);
+      if (store_push) store_write_ptr_q <= store_ptr_next(store_write_ptr_q);
+    end
   end
 
-  for (genvar i = 0; i < Depth; i++) begin : g_entry
-    input_entry_t entry_next;
-    logic entry_en;
+  always_ff @(posedge clk) begin
+    if (head_load) head_flit_q <= head_entry_next.flit;
+  end
 
-    if (i + 1 < Depth) begin : g_shift
-      always_comb begin
-        entry_next = head;
-        entry_en   = 1'b0;
-        if (write_slot[i]) begin
-          entry_next = write_entry;
-          entry_en   = 1'b1;
-        end else if (pop) begin
-          entry_next = entry_q[i+1];
-          entry_en   = filled_q[i+1];
-        end else if (i == 0 && head_update) begin
-          entry_next.req = head_rest;
-          entry_en       = 1'b1;
-        end
-      end
-    end else begin : g_tail
-      always_comb begin
-        entry_next = head;
-        entry_en   = 1'b0;
-        if (write_slot[i]) begin
-          entry_next = write_entry;
-          entry_en   = 1'b1;
-        end else if (i == 0 && head_update) begin
-          entry_next.req = head_rest;
-          entry_en       = 1'b1;
-        end
-      end
-    end
+  always_ff @(posedge clk) begin
+    if (head_load) head_pending_q <= head_entry_next.req;
+    else if (head_partial) head_pending_q <= head_rest;
+  end
 
+  // Every write also lands in the free entry at the write pointer, so the
+  // store enables do not wait for the pop. The pointer moves only when the
+  // flit stays in the store.
+  for (genvar i = 0; i < StoreDepth; i++) begin : g_store
     always_ff @(posedge clk) begin
-      if (entry_en) entry_q[i] <= entry_next;
+      if (write_valid && store_write_ptr_q == StorePtrW'(i)) store_q[i] <= write_entry;
     end
   end
 
-  assign input_idle = !filled_q[0] && !rx_valid_q;
+  assign input_idle = !head_filled_q && !rx_valid_q;
 
   // ==========================================================================
   // Barrier hold

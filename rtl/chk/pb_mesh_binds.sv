@@ -189,6 +189,7 @@ bind pb_mesh_input pb_mesh_input_chk #(
     .input_inject_ready         (input_inject_ready),
     .input_switch_valid         (input_switch_valid),
     .input_switch_req           (input_switch_req),
+    .input_switch_flit          (input_switch_flit),
     .switch_input_gnt           (switch_input_gnt),
     .barrier_input_release      (barrier_input_release),
     .input_barrier_seen         (input_barrier_seen),
@@ -199,10 +200,11 @@ bind pb_mesh_input pb_mesh_input_chk #(
     .input_idle                 (input_idle),
     .side_active                (side_active),
     .write_valid                (write_valid),
+    .write_flit                 (write_flit),
+    .write_entry                (write_entry),
     .rx_valid_q                 (rx_valid_q),
     .route_error                (route_error),
-    .filled_q                   (filled_q),
-    .entry_q                    (entry_q),
+    .head_filled_q              (head_filled_q),
     .head_valid                 (head_valid),
     .head_event                 (head_event),
     .marker_take                (marker_take),
@@ -210,7 +212,11 @@ bind pb_mesh_input pb_mesh_input_chk #(
     .pop                        (pop),
     .step_error                 (step_error),
     .drop                       (drop),
-    .hold_q                     (hold_q)
+    .hold_q                     (hold_q),
+    .store_q                    (store_q),
+    .store_read_ptr_q           (store_read_ptr_q),
+    .store_write_ptr_q          (store_write_ptr_q),
+    .store_count_q              (store_count_q)
 );
 
 bind pb_mesh_switch pb_mesh_switch_chk #(

@@ -8,11 +8,13 @@
 module pb_mesh_input_chk
   import pb_mesh_pkg::*;
 #(
-    parameter  pb_mesh_port_e                 PORT    = PORT_LOCAL,
-    parameter  int unsigned                   DEPTH   = LOCAL_DEPTH,
-    parameter  logic          [NUM_PORTS-1:0] SUBTREE = '1,
-    localparam int unsigned                   EntryW  = NUM_PORTS + FLIT_W,
-    localparam int unsigned                   CountW  = $clog2(DEPTH + 2) + 1
+    parameter  pb_mesh_port_e                 PORT        = PORT_LOCAL,
+    parameter  int unsigned                   DEPTH       = LOCAL_DEPTH,
+    parameter  logic          [NUM_PORTS-1:0] SUBTREE     = '1,
+    localparam int unsigned                   StoreDepth  = DEPTH - 1,
+    localparam int unsigned                   StorePtrW   = StoreDepth > 1 ? $clog2(StoreDepth) : 1,
+    localparam int unsigned                   StoreCountW = $clog2(StoreDepth + 1),
+    localparam int unsigned                   EntryW      = NUM_PORTS + FLIT_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -27,6 +29,7 @@ module pb_mesh_input_chk
     input logic                 input_inject_ready,
     input logic                 input_switch_valid,
     input logic [NUM_PORTS-1:0] input_switch_req,
+    input logic [   FLIT_W-1:0] input_switch_flit,
     input logic [NUM_PORTS-1:0] switch_input_gnt,
     input logic                 barrier_input_release,
     input logic                 input_barrier_seen,
@@ -37,40 +40,62 @@ module pb_mesh_input_chk
     input logic                 input_idle,
 
     // Internal
-    input logic              side_active,
-    input logic              write_valid,
-    input logic              rx_valid_q,
-    input logic              route_error,
-    input logic [ DEPTH-1:0] filled_q,
-    input logic [EntryW-1:0] entry_q        [DEPTH],
-    input logic              head_valid,
-    input logic              head_event,
-    input logic              marker_take,
-    input logic              head_step_match,
-    input logic              pop,
-    input logic              step_error,
-    input logic              drop,
-    input logic              hold_q
+    input logic                   side_active,
+    input logic                   write_valid,
+    input logic [     FLIT_W-1:0] write_flit,
+    input logic [     EntryW-1:0] write_entry,
+    input logic                   rx_valid_q,
+    input logic                   route_error,
+    input logic                   head_filled_q,
+    input logic                   head_valid,
+    input logic                   head_event,
+    input logic                   marker_take,
+    input logic                   head_step_match,
+    input logic                   pop,
+    input logic                   step_error,
+    input logic                   drop,
+    input logic                   hold_q,
+    input logic [     EntryW-1:0] store_q          [StoreDepth],
+    input logic [  StorePtrW-1:0] store_read_ptr_q,
+    input logic [  StorePtrW-1:0] store_write_ptr_q,
+    input logic [StoreCountW-1:0] store_count_q
 );
 
   localparam bit IsLocal = PORT == PORT_LOCAL;
+  localparam int unsigned CountW = $clog2(DEPTH + 2) + 1;
 
   default clocking @(posedge clk);
   endclocking
 
   default disable iff (!rst_n);
 
-  logic [   CountW-1:0]             occupancy;
-  logic [NUM_PORTS-1:0]             head_rest;
-  logic [    DEPTH-1:0][EntryW-1:0] entries;
+  // Each check reads some fields only
+  /* verilator lint_off UNUSEDSIGNAL */
+  pb_mesh_flit_t                              head_flit;
+  pb_mesh_flit_t                              written_flit;
+  pb_mesh_flit_t                              raw_flit;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          [    CountW-1:0]             occupancy;
+  logic          [ NUM_PORTS-1:0]             head_rest;
+  logic          [    EntryW-1:0]             head_entry;
+  logic          [    EntryW-1:0]             store_head;
+  logic          [StoreDepth-1:0][EntryW-1:0] entries;
+  logic          [    CountW-1:0]             pointer_gap;
 
-  // Packed copy of the buffer, for $past
-  for (genvar i = 0; i < DEPTH; i++) begin : g_entries
-    assign entries[i] = entry_q[i];
+  // Packed copy of the store, for $past
+  for (genvar i = 0; i < StoreDepth; i++) begin : g_entries
+    assign entries[i] = store_q[i];
   end
 
-  assign occupancy = CountW'($countones(filled_q));
+  assign head_flit = pb_mesh_flit_t'(input_switch_flit);
+  assign written_flit = pb_mesh_flit_t'(write_entry[FLIT_W-1:0]);
+  assign raw_flit = pb_mesh_flit_t'(write_flit);
+  assign head_entry = {input_switch_req, input_switch_flit};
+  assign store_head = entries[store_read_ptr_q];
+  assign occupancy = CountW'(head_filled_q) + CountW'(store_count_q);
   assign head_rest = input_switch_req & ~switch_input_gnt;
+  assign pointer_gap  = (CountW'(store_write_ptr_q) + CountW'(StoreDepth) - CountW'(store_read_ptr_q))
+                      % CountW'(StoreDepth);
 
   // ==========================================================================
   // Buffer
@@ -78,13 +103,25 @@ module pb_mesh_input_chk
   // A write into a full buffer breaks the credit loop on a link input and
   // the ready flop on the local input.
   a_no_write_when_full :
-  assert property (write_valid |-> !filled_q[DEPTH-1]);
+  assert property (write_valid |-> occupancy < CountW'(DEPTH));
 
-  a_filled_contiguous :
-  assert property ((filled_q & (filled_q + 1'b1)) == '0);
+  a_store_behind_head :
+  assert property (store_count_q != '0 |-> head_filled_q);
+
+  a_occupancy_range :
+  assert property (occupancy <= CountW'(DEPTH));
+
+  a_pointers_in_range :
+  assert property (store_read_ptr_q < StorePtrW'(StoreDepth)
+                   && store_write_ptr_q < StorePtrW'(StoreDepth));
+
+  a_pointer_gap :
+  assert property (store_count_q != StoreCountW'(StoreDepth) |-> pointer_gap == CountW'(
+      store_count_q
+  ));
 
   a_head_valid :
-  assert property (head_valid == (filled_q[0] && side_active));
+  assert property (head_valid == (head_filled_q && side_active));
 
   a_pop_needs_head :
   assert property (pop |-> head_valid);
@@ -99,22 +136,47 @@ module pb_mesh_input_chk
   )));
 
   a_idle :
-  assert property (input_idle == (filled_q == '0 && !rx_valid_q));
+  assert property (input_idle == (occupancy == '0 && !rx_valid_q));
 
-  // Entries below the head move down by one on a pop and stay put otherwise
-  for (genvar i = 1; i < DEPTH; i++) begin : g_entry
-    if (i + 1 < DEPTH) begin : g_shift
-      a_entry_shift :
-      assert property (rst_n && side_active && pop && filled_q[i+1] |=> filled_q[i] && entries[i] == $past(
-          entries[i+1]
-      ));
-    end
+  // The head refills from the oldest store entry, or from the write when the
+  // store is empty
+  a_head_from_store :
+  assert property (rst_n && side_active && pop && store_count_q != '0 |=> head_filled_q
+                   && head_entry == $past(
+      store_head
+  ));
 
+  a_head_from_write :
+  assert property (rst_n && side_active && (pop || !head_filled_q) && store_count_q == '0
+                   && write_valid |=> head_filled_q && head_entry == $past(
+      write_entry
+  ));
+
+  // Only the entry at the write pointer is written
+  for (genvar i = 0; i < StoreDepth; i++) begin : g_entry
     a_entry_keep :
-    assert property (rst_n && side_active && !pop && filled_q[i] |=> filled_q[i] && $stable(
+    assert property (rst_n && !(write_valid && store_write_ptr_q == StorePtrW'(i)) |=> $stable(
         entries[i]
     ));
   end
+
+  // ==========================================================================
+  // Split
+  // ==========================================================================
+  a_marker_fields_cleared :
+  assert property (write_valid && raw_flit.kind == FLIT_MARKER |-> written_flit.axon == '0
+                   && written_flit.mask == '0 && write_entry[FLIT_W+:NUM_PORTS] == '0);
+
+  a_mask_cut :
+  assert property (write_valid |-> (written_flit.mask & ~raw_flit.mask) == '0);
+
+  a_route_event_only :
+  assert property (route_error |-> write_valid && raw_flit.kind == FLIT_EVENT
+                   && written_flit.mask != raw_flit.mask);
+
+  a_route_unflagged_cut :
+  assert property (write_valid && raw_flit.kind == FLIT_EVENT && !route_error
+                   |-> written_flit.mask == raw_flit.mask);
 
   // ==========================================================================
   // Grant and head
@@ -139,24 +201,25 @@ module pb_mesh_input_chk
   a_last_copy_pops :
   assert property (input_switch_valid && switch_input_gnt != '0 && head_rest == '0 |-> pop);
 
-  // A sender that goes dead clears the buffer one cycle later, so the head is
-  // checked as filled rather than valid
   a_partial_grant :
   assert property (rst_n && side_active && input_switch_valid && switch_input_gnt != '0 && !pop
-                   |=> filled_q[0] && input_switch_req == $past(
+                   |=> head_filled_q && input_switch_req == $past(
       head_rest
-  ) && entries[0][FLIT_W-1:0] == $past(
-      entries[0][FLIT_W-1:0]
+  ) && input_switch_flit == $past(
+      input_switch_flit
   ));
 
   a_head_stable :
   assert property (rst_n && side_active && head_valid && !pop && switch_input_gnt == '0
-                   |=> filled_q[0] && $stable(
-      entries[0]
+                   |=> head_filled_q && $stable(
+      head_entry
   ));
 
   a_empty_request_drops :
   assert property (head_valid && head_event && input_switch_req == '0 && !hold_q |-> pop && drop);
+
+  a_marker_clean_at_head :
+  assert property (head_valid && !head_event |-> head_flit.axon == '0 && head_flit.mask == '0);
 
   // ==========================================================================
   // Marker hold
@@ -194,9 +257,6 @@ module pb_mesh_input_chk
   a_drop_needs_pop :
   assert property (drop |-> pop);
 
-  a_route_error_on_write :
-  assert property (route_error |-> write_valid);
-
   // ==========================================================================
   // Counter pulses
   // ==========================================================================
@@ -223,10 +283,10 @@ module pb_mesh_input_chk
     assert property (write_valid == (inject_input_valid && input_inject_ready));
 
     a_ready_needs_room :
-    assert property (input_inject_ready |-> !filled_q[DEPTH-1]);
+    assert property (input_inject_ready |-> occupancy < CountW'(DEPTH));
 
     a_ready_when_room :
-    assert property ($past(rst_n) && !filled_q[DEPTH-1] |-> input_inject_ready);
+    assert property ($past(rst_n) && occupancy < CountW'(DEPTH) |-> input_inject_ready);
 
   end else begin : g_link
     a_no_ready :
@@ -246,7 +306,7 @@ module pb_mesh_input_chk
     assert property (rst_n |=> rx_valid_q == $past(link_rx_valid && side_active));
 
     a_not_live_clears :
-    assert property (rst_n && !side_active |=> filled_q == '0 && !rx_valid_q && !link_rx_credit);
+    assert property (rst_n && !side_active |=> occupancy == '0 && !rx_valid_q && !link_rx_credit);
 
     a_edge_ignored :
     assert property (switch_input_edge |-> !side_active);
