@@ -77,10 +77,10 @@ module pb_mesh_output
   assign send = switch_output_valid && !regs_ctrl_flush;
 
   // Held full while the receiver is not live, so credits in flight from
-  // before its reset are ignored
+  // before its reset are ignored, and on an edge, which takes no credits
   always_comb begin
     credit_count_next = credit_count_q;
-    if (!live_q) begin
+    if (!live_q || switch_output_edge) begin
       credit_count_next = CREDIT_W'(LINK_DEPTH);
     end else begin
       if (send && !credit_q) credit_count_next = credit_count_q - 1'b1;
@@ -88,7 +88,7 @@ module pb_mesh_output
     end
   end
 
-  assign credit_count_en = !live_q || (send != credit_q);
+  assign credit_count_en = !live_q || switch_output_edge || (send != credit_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) credit_count_q <= CREDIT_W'(LINK_DEPTH);

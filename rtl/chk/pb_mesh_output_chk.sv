@@ -50,7 +50,7 @@ module pb_mesh_output_chk
   assert property (credit_count_q <= CREDIT_W'(LINK_DEPTH));
 
   a_counter_step :
-  assert property (rst_n && live_q |=> credit_count_q == $past(
+  assert property (rst_n && live_q && !switch_output_edge |=> credit_count_q == $past(
       credit_count_q
   ) - CREDIT_W'($past(
       send
@@ -59,11 +59,13 @@ module pb_mesh_output_chk
   )));
 
   a_counter_held :
-  assert property (rst_n && !live_q |=> credit_count_q == CREDIT_W'(LINK_DEPTH));
+  assert property (rst_n && (!live_q || switch_output_edge) |=> credit_count_q == CREDIT_W'(
+      LINK_DEPTH));
 
   // A credit with the counter full means the receiver returned one too many
   a_no_credit_overflow :
-  assert property (live_q && credit_q && !send |-> credit_count_q < CREDIT_W'(LINK_DEPTH));
+  assert property (live_q && !switch_output_edge && credit_q && !send |-> credit_count_q < CREDIT_W'(
+      LINK_DEPTH));
 
   // The flit in the output register still holds the credit it took
   a_in_flight :
