@@ -50,6 +50,9 @@ module pb_mesh_output
   // ==========================================================================
   // Live levels and credit input
   // ==========================================================================
+  // A credit pulse is taken only while the receiver was already seen live,
+  // so one that arrives in the first cycle after this router's reset is not
+  // counted on top of the full counter.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) live_out_q <= 1'b0;
     else if (!live_out_q) live_out_q <= 1'b1;
@@ -61,7 +64,7 @@ module pb_mesh_output
       credit_q <= 1'b0;
     end else begin
       live_q   <= link_live_in;
-      credit_q <= link_tx_credit;
+      credit_q <= link_tx_credit && live_q;
     end
   end
 
