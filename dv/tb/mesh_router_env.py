@@ -238,6 +238,12 @@ class LinkModel:
         self.frozen = False
         self.gap_probability = 0.0
         self.program = deque()
+
+        # Stray credit pulses, which the router must ignore because it still
+        # sees this live level low: None, "low" in every such cycle, or
+        # "rise" only in those in which the level driven is already high.
+        self.stray_credit = None
+        self.stray_cycles = []
         self.reset()
 
     def reset(self):
@@ -384,6 +390,10 @@ class LinkModel:
         # A neighbour out of reset sees the router live one cycle after its own
         # live level rises, and can send from the cycle after that
         live = int(self.enabled and (self.live_in_reset or not env.in_reset))
+        seen_low = env.in_reset or not self.live
+        stray = int(seen_low and (self.stray_credit == "low" or self.stray_credit == "rise" and live))
+        if stray:
+            self.stray_cycles.append(cycle + 1)
         self.live_low_cycles = 0 if self.live else self.live_low_cycles + 1
         if self.live and not live and not env.in_reset:
             env.scoreboard.lose(self.port)
@@ -412,7 +422,7 @@ class LinkModel:
             self.credits = mm.LINK_DEPTH
             self.credit_pipe.clear()
             self.in_router = 0
-            return 0, 0, self.credit, live
+            return 0, 0, self.credit | stray, live
         if self.credits > mm.LINK_DEPTH:
             env.fail(f"sender on input {self.name} holds {self.credits} credits")
 
@@ -431,7 +441,7 @@ class LinkModel:
 
         if self.program and isinstance(self.program[0], Flit) and self.credits > 0:
             if self.gap_probability and self.rng.random() < self.gap_probability:
-                return 0, 0, self.credit, live
+                return 0, 0, self.credit | stray, live
             flit = self.program.popleft()
             self.credits -= 1
             self.in_router += 1
@@ -441,7 +451,7 @@ class LinkModel:
             if flit.marker:
                 self.markers_sent.add(flit.step)
             env.link_flit_sent(self.port, flit)
-        return self.valid, self.flit if self.valid else 0, self.credit, live
+        return self.valid, self.flit if self.valid else 0, self.credit | stray, live
 
 
 # ============================================================================

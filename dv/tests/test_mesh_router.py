@@ -699,6 +699,66 @@ async def mesh_first_cycle_after_reset(dut):
 
 
 # ============================================================================
+# Stray credits while a neighbour is seen not live
+# ============================================================================
+async def fill_frozen_east(env, rng, when, low_cycles=0):
+    """Flits for the east output against an east receiver that returns no
+    credit, so the router may send only the LINK_DEPTH of its own counter.
+    With low_cycles, the east level is low while the flits arrive and rises
+    after that many cycles."""
+    east, west = env.links[EAST], env.links[WEST]
+    before = len(east.received)
+    west.send(*[mm.event_flit(source_axon(rng, WEST), env.model.step, pick_mask(rng, env.model.regions[EAST]))
+                for _ in range(2 * mm.LINK_DEPTH + 4)])
+    if low_cycles:
+        await env.wait_cycles(low_cycles)
+        east.enabled = True
+    await env.wait_cycles(200)
+
+    sent = len(east.received) - before
+    env.log.info("%s: stray credits in cycles %s, %d flits on output east", when, east.stray_cycles, sent)
+    env.check(east.stray_cycles, f"{when}: no stray credit driven")
+    env.check(sent <= mm.LINK_DEPTH, f"{when}: {sent} flits on output east without a credit returned")
+    env.check(sent >= mm.LINK_DEPTH, f"{when}: only {sent} flits on output east with a full credit counter")
+    east.stray_credit = None
+    east.frozen = False
+    await env.drain()
+
+
+@cocotb.test()
+async def mesh_stray_credit_not_live(dut):
+    env = MeshRouterEnv(dut, *CENTRE)
+    rng = env.random
+    east = env.links[EAST]
+
+    # Credit pulses in the first cycle after reset, with the east level high
+    # through the reset or rising in the second cycle
+    for live_in_reset, mode in ((True, "rise"), (False, "low")):
+        east.live_in_reset = live_in_reset
+        east.stray_credit = mode
+        east.stray_cycles = []
+        east.frozen = True
+        await env.reset()
+        when = f"reset with the east level {'high' if live_in_reset else 'low'}"
+        env.check(env.release_cycle in east.stray_cycles, f"{when}: no stray credit in the first cycle after reset")
+        await fill_frozen_east(env, rng, when)
+        east.live_in_reset = False
+
+    # Credit pulses while the east level is low, in every cycle or only in
+    # the cycle it rises again, with flits waiting for east
+    for mode in ("low", "rise", "low", "rise"):
+        low_cycles = rng.randint(2, 30)
+        east.stray_credit = mode
+        east.stray_cycles = []
+        east.frozen = True
+        east.enabled = False
+        await fill_frozen_east(env, rng, f"east low for {low_cycles} cycles, {mode}", low_cycles)
+        if mode == "rise":
+            env.check(len(east.stray_cycles) == 1, f"stray credits in cycles {east.stray_cycles}, one expected")
+    await finish(env)
+
+
+# ============================================================================
 # 1 by 4 and 4 by 1 meshes
 # ============================================================================
 async def line_positions(dut, mesh):
