@@ -552,9 +552,10 @@ At the start, ARMED clears and CTRL.TILE_EN is sampled for the step
 (STATUS.STEP_TILE_EN). With TILE_EN set, the step runs a four-phase handshake
 with the tile:
 
-1. ``step_req`` rises in the cycle after the start.
-2. When the registered ``step_done`` is seen high, ``step_req`` falls in the
-   next cycle and the marker of step S is requested.
+1. ``step_req`` is high from the cycle after the start.
+2. In the cycle in which the registered ``step_done`` is first seen high, the
+   marker of step S is requested, and ``step_req`` is low from the next
+   cycle.
 3. When the registered ``step_done`` is seen low again, the handshake is idle.
 
 The handshake is open, and spikes of step S are taken, in every cycle in which
@@ -613,7 +614,11 @@ The barrier completes in the cycle in which all five sent flags are set. S
 then increments, ARMED is set, and the seen and sent flags clear, which ends
 the hold of every input. CNT_BARRIERS increments, and CNT_BARRIER_CYCLES takes
 the number of cycles from the marker request to the completion, that is the
-completion cycle minus the request cycle. If CTRL.RUN is still set, step S + 1 can start in the next cycle.
+completion cycle minus the request cycle. If CTRL.RUN is still set, step
+S + 1 can start in the next cycle. With TILE_EN set and the tile idle, the
+length is therefore the number of cycles from the first cycle in which
+``step_req`` of step S is low to the first cycle in which ``step_req`` of step
+S + 1 is high, less one.
 
 Barrier contract
 ----------------
