@@ -424,9 +424,9 @@ async def regs_counters_after_run(dut):
     await FallingEdge(dut.clk)
     fall, rise = requests.falls[-1], requests.rises[-1]
     length = await env.read_reg("CNT_BARRIER_CYCLES")
-    allowed = (rise - fall - 2, rise - fall - 1)
-    env.check(length in allowed, f"CNT_BARRIER_CYCLES {length}, step_req fell at {fall} and rose at {rise}, "
-                                 f"{allowed} expected")
+    expected = rise - fall - 1
+    env.check(length == expected, f"CNT_BARRIER_CYCLES {length}, step_req fell at {fall} and rose at {rise}, "
+                                  f"{expected} expected")
     env.send_markers(STEP + 3)
     await env.run_to_step(STEP + 4)
     await env.drain()
