@@ -34,11 +34,20 @@ def copy_tree(target):
             shutil.copy2(source, target / name)
 
 
+def find_line(lines, row):
+    """Index of the row's line: at its number, or where the same text moved to if it is unique."""
+    number = int(row["line"]) - 1
+    if number < len(lines) and lines[number].strip() == row["old"]:
+        return number
+    moved = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    return moved[0] if len(moved) == 1 else None
+
+
 def apply(row, tree):
     path = tree / row["file"]
     lines = path.read_text().splitlines(keepends=True)
-    number = int(row["line"]) - 1
-    if number >= len(lines) or lines[number].strip() != row["old"]:
+    number = find_line(lines, row)
+    if number is None:
         return False
     indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"] + "\n"
@@ -58,7 +67,7 @@ def run_one(row, python):
     tree = WORK / f"m{int(row['id']):02d}"
     copy_tree(tree)
     if not apply(row, tree):
-        return row, "GONE", "the line no longer holds the old text"
+        return row, "GONE", "the old text is no longer on its line or on one other line"
     select_test(row, tree)
     process = subprocess.run(
         [python, "dv/run.py", "--suite", row["suite"], "--sim", "sim", "-j", "1"],
