@@ -15,7 +15,8 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[1]
 TABLE = ROOT / "mutants" / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
-RESULT = re.compile(r"^(PASS|FAIL|XFAIL|XPASS)\s+\S+\s+(\S+)\s*(.*)$")
+RESULT = re.compile(r"^(PASS|FAIL|XFAIL|XPASS)\s+\S+/\S+\s+(\S+)\s*(.*)$")
+SUITE_ERROR = re.compile(r"^FAIL\s+\S+: ")
 
 # Rows whose test starts with one of these run their whole suite and may survive
 SURVIVORS = ("waived", "equivalent")
@@ -59,7 +60,8 @@ def select_test(row, tree):
     if not row["test"] or row["test"].startswith(SURVIVORS):
         return
     suite = tree / "dv" / "suites" / f"{row['suite']}.toml"
-    text = re.sub(r"(?m)^testcases\s*=.*\n", "", suite.read_text())
+    # the list may run over several lines
+    text = re.sub(r"(?ms)^testcases\s*=\s*\[.*?\]\s*\n", "", suite.read_text())
     suite.write_text(text + f'\ntestcases = ["{row["test"]}"]\n')
 
 
@@ -73,6 +75,9 @@ def run_one(row, python):
         [python, "dv/run.py", "--suite", row["suite"], "--sim", "sim", "-j", "1"],
         cwd=tree, capture_output=True, text=True, stdin=subprocess.DEVNULL)
     (tree / "mutant.log").write_text(process.stdout + process.stderr)
+
+    if any(SUITE_ERROR.match(line) for line in process.stdout.splitlines()):
+        return row, "NOBUILD", "the suite file did not load, which is no kill"
 
     failures = []
     for line in process.stdout.splitlines():
