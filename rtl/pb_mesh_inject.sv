@@ -21,7 +21,7 @@ module pb_mesh_inject
     input  logic              barrier_inject_open,
     input  logic              barrier_inject_marker_req,
     output logic              inject_barrier_marker_pending,
-    input  logic              regs_ctrl_flush_next,
+    input  logic              regs_ctrl_flush,
 
     // Local input
     output logic          inject_input_valid,
@@ -82,7 +82,6 @@ module pb_mesh_inject
   /* verilator lint_off UNUSEDSIGNAL */
   pb_mesh_spk_beat_t                          port_beat;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                       regs_ctrl_flush;
   logic                                       port_fire;
   logic                                       port_in_step;
   logic                                       port_take;
@@ -185,17 +184,6 @@ module pb_mesh_inject
   logic                                       table_neuron_q;
   logic                  [         Pairs-1:0] table_pair_q;
   logic                  [      RECORD_W-1:0] table_record_data;
-
-  // ==========================================================================
-  // FLUSH
-  // ==========================================================================
-  // FLUSH is taken through a flop of this unit, one cycle ahead in the
-  // register file, so that no path runs from the register file through this
-  // unit into the local input.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) regs_ctrl_flush <= 1'b0;
-    else regs_ctrl_flush <= regs_ctrl_flush_next;
-  end
 
   // ==========================================================================
   // Spike port

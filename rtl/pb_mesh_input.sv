@@ -40,7 +40,7 @@ module pb_mesh_input
     output logic              input_barrier_seen,
 
     // Registers
-    input  logic regs_ctrl_flush_next,
+    input  logic regs_ctrl_flush,
     output logic input_regs_err_route,
     output logic input_regs_err_barrier_step,
     output logic input_regs_drop,
@@ -136,19 +136,6 @@ module pb_mesh_input
   logic                            route_error_q;
   logic                            step_error_q;
   logic                            drop_q;
-
-  logic                            regs_ctrl_flush;
-
-  // ==========================================================================
-  // FLUSH
-  // ==========================================================================
-  // FLUSH is taken through a flop of this unit, one cycle ahead in the
-  // register file, so that no path runs from the register file through this
-  // unit into the switch and the other ports.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) regs_ctrl_flush <= 1'b0;
-    else regs_ctrl_flush <= regs_ctrl_flush_next;
-  end
 
   // ==========================================================================
   // Link and local sides

@@ -33,7 +33,6 @@ module pb_mesh_regs
     output logic              regs_ctrl_run,
     output logic              regs_ctrl_tile_en,
     output logic              regs_ctrl_flush,
-    output logic              regs_ctrl_flush_next,
     output logic              regs_barrier_stop_en,
     output logic [STEP_W-1:0] regs_barrier_stop_step,
     output logic              regs_barrier_step_write,
@@ -379,7 +378,6 @@ module pb_mesh_regs
   ctrl_t              ctrl_q;
   stop_t              stop_q;
   logic               step_pulse_q;
-  logic               flush_q;
   logic  [STEP_W-1:0] step_wdata_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -387,11 +385,9 @@ module pb_mesh_regs
       ctrl_q       <= '0;
       stop_q       <= '0;
       step_pulse_q <= 1'b0;
-      flush_q      <= 1'b0;
       step_wdata_q <= '0;
     end else begin
       step_pulse_q <= apb_write && step_write_q;
-      flush_q      <= ctrl_q.flush;
       if (apb_write && ctrl_write_q) ctrl_q <= ctrl_t'(s_apb_pwdata[$bits(ctrl_t)-1:0]);
       if (apb_write && stop_write_q) begin
         stop_q.enable <= s_apb_pwdata[31];
@@ -403,8 +399,7 @@ module pb_mesh_regs
 
   assign regs_ctrl_run           = ctrl_q.run;
   assign regs_ctrl_tile_en       = ctrl_q.tile_en;
-  assign regs_ctrl_flush         = flush_q;
-  assign regs_ctrl_flush_next    = ctrl_q.flush;
+  assign regs_ctrl_flush         = ctrl_q.flush;
   assign regs_barrier_stop_en    = stop_q.enable;
   assign regs_barrier_stop_step  = stop_q.step;
   assign regs_barrier_step_write = step_pulse_q;

@@ -51,7 +51,6 @@ module pb_mesh_router
   logic                                             regs_ctrl_run;
   logic                                             regs_ctrl_tile_en;
   logic                                             regs_ctrl_flush;
-  logic                                             regs_ctrl_flush_next;
   logic                                             regs_barrier_stop_en;
   logic          [      STEP_W-1:0]                 regs_barrier_stop_step;
   logic                                             regs_barrier_step_write;
@@ -152,7 +151,7 @@ module pb_mesh_router
       .barrier_inject_open          (barrier_inject_open),
       .barrier_inject_marker_req    (barrier_inject_marker_req),
       .inject_barrier_marker_pending(inject_barrier_marker_pending),
-      .regs_ctrl_flush_next         (regs_ctrl_flush_next),
+      .regs_ctrl_flush              (regs_ctrl_flush),
       .inject_input_valid           (inject_input_valid),
       .inject_input_flit            (inject_input_flit),
       .input_inject_ready           (input_inject_ready),
@@ -203,7 +202,7 @@ module pb_mesh_router
         .barrier_step               (barrier_step),
         .barrier_input_release      (barrier_input_release),
         .input_barrier_seen         (input_barrier_seen[link]),
-        .regs_ctrl_flush_next       (regs_ctrl_flush_next),
+        .regs_ctrl_flush            (regs_ctrl_flush),
         .input_regs_err_route       (input_regs_err_route[link]),
         .input_regs_err_barrier_step(input_regs_err_barrier_step[link]),
         .input_regs_drop            (input_regs_drop[link]),
@@ -237,7 +236,7 @@ module pb_mesh_router
       .barrier_step               (barrier_step),
       .barrier_input_release      (barrier_input_release),
       .input_barrier_seen         (input_barrier_seen[PORT_LOCAL]),
-      .regs_ctrl_flush_next       (regs_ctrl_flush_next),
+      .regs_ctrl_flush            (regs_ctrl_flush),
       .input_regs_err_route       (input_regs_err_route[PORT_LOCAL]),
       .input_regs_err_barrier_step(input_regs_err_barrier_step[PORT_LOCAL]),
       .input_regs_drop            (input_regs_drop[PORT_LOCAL]),
@@ -383,7 +382,6 @@ module pb_mesh_router
       .regs_ctrl_run                 (regs_ctrl_run),
       .regs_ctrl_tile_en             (regs_ctrl_tile_en),
       .regs_ctrl_flush               (regs_ctrl_flush),
-      .regs_ctrl_flush_next          (regs_ctrl_flush_next),
       .regs_barrier_stop_en          (regs_barrier_stop_en),
       .regs_barrier_stop_step        (regs_barrier_stop_step),
       .regs_barrier_step_write       (regs_barrier_step_write),

@@ -165,7 +165,7 @@ bind pb_mesh_regs pb_mesh_regs_chk #(
     .s_apb_pslverr          (s_apb_pslverr),
     .regs_ctrl_run          (regs_ctrl_run),
     .regs_ctrl_tile_en      (regs_ctrl_tile_en),
-    .regs_ctrl_flush        (regs_ctrl_flush_next),
+    .regs_ctrl_flush        (regs_ctrl_flush),
     .regs_barrier_step_write(regs_barrier_step_write),
     .barrier_regs_busy      (barrier_regs_busy),
     .regs_inject_req        (regs_inject_req),
