@@ -87,8 +87,9 @@ below by the pair of units they join.
      - Meaning
    * - Switch to all
      - ``switch_region[5]``, ``switch_edge[4]``
-     - Region masks and edge flags, flops loaded every cycle from
-       ``tile_x``, ``tile_y``, ``MESH_X`` and ``MESH_Y``, zero in reset
+     - Region masks and edge flags, flops loaded once in the first cycle
+       after reset from ``tile_x``, ``tile_y``, ``MESH_X`` and ``MESH_Y``,
+       zero in reset
    * - Input to switch
      - ``input_switch_valid``, ``input_switch_req[5]``,
        ``input_switch_flit``, ``switch_input_gnt[5]``
@@ -97,12 +98,15 @@ below by the pair of units they join.
    * - Switch to output
      - ``switch_output_valid``, ``switch_output_flit``,
        ``output_switch_ready``
-     - Copy for one link, mask cut to the output's region. Ready comes from
-       flops.
+     - Copy for one link, mask cut to the output's region. Ready is one
+       flop per output, set from the next credit count, the live level, the
+       edge flag and the FLUSH flop.
    * - Switch to ejection
      - ``switch_eject_valid``, ``switch_eject_flit``,
        ``eject_switch_ready``
-     - Local copy, ready from a flop (queue not full)
+     - Local copy, registered on entry to ejection. Ready is a flop that is
+       high while the queue has room for the registered flit and one more
+       grant.
    * - Injection to local input
      - ``inject_input_valid``, ``inject_input_flit``,
        ``input_inject_ready``
@@ -121,8 +125,9 @@ below by the pair of units they join.
      - Spike window, marker request pulse, and the marker token not yet in
        the local input
    * - Ejection to barrier
-     - ``eject_barrier_marker``
-     - Pulse when ejection consumes a marker
+     - ``eject_barrier_marker``, ``eject_barrier_marker_step``
+     - Pulse from a flop in the cycle after ejection consumes a marker, with
+       the marker's step
    * - Registers and injection
      - ``regs_inject_req``, ``_we``, ``_record``, ``_addr``, ``_wdata``,
        ``inject_regs_gnt``, ``_rvalid``, ``_rdata``
@@ -165,17 +170,21 @@ below, counting from the grant at the previous router.
      - Input
      - Input register. The mask is cut to the input's subtree, the request
        vector is computed against the five region masks, and the entry is
-       written into the first free place of the buffer.
+       written into the head register, or into the store at its write
+       pointer.
    * - 3
      - Input, switch
      - The entry is at the head and can be granted.
 
-The buffer is a shift register with the head in entry 0. A pop shifts every
-entry down, and a write lands in the first place that is free after the
-shift, so a flit written into an empty buffer is at the head in the next
-cycle. The head keeps its pending vector in entry 0. A grant that leaves bits
-pending rewrites the vector in place, and the grant of the last bit pops the
-entry. An event whose vector is empty is popped as a drop, and a marker is
+The buffer is a head register and a circular store of the other entries
+(seven on a link, three on the local input) with read and write pointers.
+The switch sees the head's flit and pending request vector directly from
+flops. A write goes into the head register when the store is empty and the
+head is free or leaving, and into the store otherwise, so a flit written into
+an empty buffer is at the head in the next cycle. A pop refills the head from
+the oldest store entry and moves only the read pointer. A grant that leaves
+bits pending rewrites the head's vector, and the grant of the last bit pops
+the head. An event whose vector is empty is popped as a drop, and a marker is
 popped into the hold flag or dropped on a wrong step. A holding input offers
 nothing and pops nothing, and FLUSH pops the head in every cycle whatever it
 is.
@@ -202,7 +211,10 @@ The counter moves by at most one a cycle, because a grant and a credit in the
 same cycle cancel. While the registered live level of the receiver is low,
 the counter is held at 8, the output register sends nothing and the output is
 not ready, so credits in flight from before a reset of the neighbour are
-discarded. A receiver whose sender is not live clears its input register and
+discarded. A credit pulse is taken into the credit input flop only while the
+receiver was already seen live, which covers the first cycle after reset. The
+ready flop falls one cycle after FLUSH rises, and a marker granted in that
+cycle is dropped at the output register without taking a credit. A receiver whose sender is not live clears its input register and
 its buffer in one cycle and returns no credit for them.
 
 Injection pipeline
@@ -234,7 +246,8 @@ Injection has five stages, and each cycle can take one record.
      - Record data. Mask bits at and above ``MESH_X * MESH_Y`` are cleared,
        and an empty mask is dropped. The flit is built.
    * - s3
-     - A 2-entry flit queue offers its head to the local input.
+     - A flit queue of a head register and one spare offers the head to the
+       local input straight from flops.
 
 A record read is issued only when its flit is certain of a place in the flit
 queue, counting the flit in stage s2 and the one leaving in the cycle, so the
@@ -267,7 +280,9 @@ the links. A marker request flop per output is set when every input that
 feeds the output has seen the marker and the output has not yet sent it. The
 request is cut in the cycle of the switch's sent pulse, so a marker is never
 sent twice. The sent flags of the links are kept as issued flags ORed with the
-edge flags, and the local sent flag is set by the ejection pulse. The AND of
+edge flags, and the local sent flag is set by the ejection pulse of a marker
+whose step equals S, so a marker left in the queue by a STEP write is
+ignored. The AND of
 the five sent flags is the completion. It increments S, sets ARMED, clears
 the flags and releases every hold in the same cycle. A taken STEP write and
 FLUSH clear the flags too, and a STEP write also releases the holds.
@@ -279,9 +294,11 @@ cycle. The count saturates.
 Ejection
 ========
 
-The ejection queue holds kind, step and axon of 4 flits. When the queue is
-empty, the incoming flit goes straight to the head, so an event reaches
-``m_axis_evt_tvalid`` in the cycle after its grant. The head is taken when
+The local copy from the switch is registered on entry. The ejection queue
+holds kind, step and axon of 4 flits. When the queue is empty, the registered
+flit goes straight to the head, so an event reaches ``m_axis_evt_tvalid`` two
+cycles after its grant. The marker, event and sink pulses leave from flops one
+cycle after the head is taken. The head is taken when
 the port register is empty or hands its beat over in the cycle. An event then
 loads the port register, or is sunk with TILE_EN clear, and a marker is
 consumed and pulses the barrier. Clearing TILE_EN withdraws a beat that is
@@ -291,7 +308,10 @@ register and keeps the switch off through the ready flop.
 Registers
 =========
 
-The register unit decodes the APB address, holds CTRL, STOP, the record
+The register unit decodes the APB address in the setup phase and drives
+PREADY from a flop, set by the setup phase of a register access or by the
+completion of a table access. The read data is one AND-OR of one-hot decoded
+sources, registered into PRDATA. The unit holds CTRL, STOP, the record
 staging register, the error flags and the counters, and builds
 STATUS and CONFIG from the unit levels, the straps and the parameters. A
 table window access becomes one request to injection and completes once its
