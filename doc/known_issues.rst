@@ -1,11 +1,11 @@
 ==========================================
-Phoebe-SNN neuron engine: known issues
+Phoebe-SNN: known issues
 ==========================================
 
 .. sectnum::
 
-Open items
-==========
+Neuron engine
+=============
 
 The weaknesses, unmet checks and steps not yet run are listed below, one line
 and a reason each. None of them is known to corrupt data or hang the block.
@@ -88,3 +88,76 @@ and a reason each. None of them is known to corrupt data or hang the block.
      - The router's own DRC check is the only design rule check, and no LVS
        is run, because the ASAP7 kit here has no sign-off decks for either.
        The macros have one Liberty view, which is used at both corners.
+
+Mesh spike router
+=================
+
+The mesh spike router has every feature of its specification and passes
+every suite of ``make test``. The steps not yet run for it, its weaknesses and
+the points its tests cannot reach are listed below, one line and a reason
+each. None of them is known to corrupt data or hang the mesh when software
+follows the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason or state
+   * - Line and branch coverage
+     - Not run. ``make coverage`` measures the neuron engine's suites and RTL
+       only, and the router's suites run on the simulator of record alone.
+       Its cover points are reported by ``mesh_router``
+       (``mesh_cover_report``).
+   * - Formal proofs
+     - Not run. ``make formal`` holds no proof of the router. The rules it is
+       meant to prove (every flit sent once on each output of its route,
+       marker order on every output, credit bounds) are checked in
+       simulation by the bound checkers.
+   * - Layout and netlist sign-off
+     - Not run. ``make pnr`` lays out the neuron engine only. The router is
+       synthesized at full size (``make synth-mesh``), and synthesis
+       estimates 187 ps to spare after layout.
+   * - Nets above the slew limit before layout
+     - The constraints set no transition limit, so synthesis leaves about
+       115 high-fanout nets (head-register load enables, pair selects) for
+       the layout to buffer.
+   * - FLUSH through the allocator
+     - CTRL.FLUSH gates each input's offer, so a path runs from the register
+       file through an input and the switch into a head register or a link
+       output register (about +265 ps before layout in
+       ``make synth-mesh``). A flop for FLUSH in each input is merged with
+       the register file's by synthesis and adds about 100 ps of load, and
+       offering one cycle late would let a head be granted in the first
+       cycle of FLUSH.
+   * - Allocation across three units
+     - A grant takes the head of an input, the credit of an output and the
+       output register in one cycle (input, switch, output), so the hop
+       keeps 3 cycles and the credit loop 6. Registering the grant would
+       add a cycle to every hop.
+   * - Event beat withdrawn
+     - A beat waiting for ``m_axis_evt_tready`` when TILE_EN clears or
+       FLUSH is set is withdrawn, which AXI4-Stream does not allow. The
+       specification lets software do either only while the tile is not
+       taking part.
+   * - STEP write of the same step in a barrier
+     - A STEP write that keeps S while marker(S) waits in the ejection
+       queue lets that marker count as sent. Outside the recovery
+       procedure, which flushes first, this can complete a barrier early.
+   * - PREADY not gated by PSEL
+     - PREADY comes from a flop. A master that drops PSEL before PREADY, or
+       is reset alone, sees one stray PREADY, which the register checker
+       flags. A shared APB bus selects PREADY by PSEL and is not affected.
+   * - Mutant m55 waived
+     - The mutant loads the barrier length count while it is saturated.
+       Its effect needs a barrier of 2^32 cycles, which no simulation
+       reaches, and it is not equivalent, so it is waived in the mutant
+       table.
+   * - System test size
+     - The two-tile system test runs on 2 by 1 and 2 by 2 meshes
+       (``mesh_system``, ``mesh_system4``), each tile a neuron engine with
+       its router. Larger meshes run with tile models only.
+   * - First-cycle check of the neuron engine under random start
+     - With a random initial state and the clock starting high, the neuron
+       engine's checker ``a_not_ready_first_cycle`` can fire at time 0,
+       before any reset edge. The system testbench starts the clock low.

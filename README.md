@@ -1,11 +1,17 @@
-# Phoebe-SNN neuron engine
+# Phoebe-SNN
 
-Phoebe-SNN is the spiking-neuron engine of one tile of an event-driven
-inference chip. It holds 2,048 leaky integrate-and-fire neurons, 64K synapses
-and a 16-step delay ring, and it turns axon events from the mesh into delayed,
+Phoebe-SNN is one tile of an event-driven inference chip. This repository
+holds two of its blocks, each usable alone: the neuron engine (`pb_core`)
+and the mesh spike router (`pb_mesh_router`) that sits beside it in every
+tile. Both are hand-written SystemVerilog for one 400 MHz clock on ASAP7 with
+its SRAM macros.
+
+## Neuron engine
+
+The neuron engine holds 2,048 leaky integrate-and-fire neurons, 64K synapses
+and a 16-step delay ring. It turns axon events from the mesh into delayed,
 weighted charge, steps every neuron once per timestep on a barrier handshake,
-and sends the resulting spikes back to the mesh. The block is hand-written
-SystemVerilog for one 400 MHz clock on ASAP7 with its SRAM macros.
+and sends the resulting spikes back to the mesh.
 
 This is release 1.0. The whole block is laid out at full size and meets
 timing at both corners, and its routed netlist is proved equal to the RTL
@@ -19,7 +25,7 @@ timing at both corners, and its routed netlist is proved equal to the RTL
  step_req/step_done <--> pb_step_seq          APB <--> pb_regs          AXI4 <--> pb_table_port
 ```
 
-## Features
+### Features
 
 - AXI4-Stream event ingress and spike egress (32 bits), an AXI4 slave
   (64 bits) for the axon, synapse, neuron-state and ring tables, and APB
@@ -40,41 +46,7 @@ The specification is in `doc/interface.rst` (Phoebe-SNN neuron engine:
 interface) and the microarchitecture in `doc/design.rst`. The C register
 header is `include/pb_regs.h`.
 
-## Layout
-
-| Folder | Content |
-|---|---|
-| `rtl/` | RTL, file lists `pb_core.f` (synthesis) and `chk/pb_chk.f` (bound checkers) |
-| `dv/` | NumPy reference model, cocotb testbench, suites, coverage script |
-| `doc/` | Specification, design, design review, verification plans, known issues |
-| `murphi/` | Protocol models of the step protocol and the ring bank pipeline |
-| `formal/` | SymbiYosys proofs at reduced size |
-| `mutants/` | Mutant draw and run scripts, the mutant table and the equivalence proofs of two mutants |
-| `syn/` | Timing constraints, layout settings, macro placement and the layout report script |
-| `tools/` | Everything that names the simulator, synthesis, layout and equivalence tools; see `tools/README.rst` |
-
-## Use
-
-CI runs `bash .ci/run`, which installs the Python packages into a venv under
-`build/` and calls `make ci`. The make targets are listed below.
-
-| Target | Runs |
-|---|---|
-| `make ci` | lint, model self-tests, test, elab, coverage, formal and mutants, with one closing count |
-| `make lint` | Verilator `-Wall` and slang on the synthesis and checker builds, and Verible's format check on every SystemVerilog file |
-| `make selftest` | the self-tests of the reference model and the ring bank model |
-| `make test` | every suite of `dv/suites` on the simulator of record (`SUITE=name` for one) |
-| `make elab` | synthesis read of the whole design: no latch, loop, undriven or multiply driven net |
-| `make mutants` | the mutants of the units listed in `MUTANT_UNITS` |
-| `make coverage` | every suite on Verilator with line and branch coverage and the cover points |
-| `make formal` | the SymbiYosys proofs, by k-induction at reduced size, of the router, the sequencer and the accumulation path (router and two ring banks) |
-| `make model` | the Murphi protocol models (outside CI) |
-| `make synth` | full-size synthesis at 400 MHz, slow corner (outside CI) |
-| `make pnr` | synthesis, full-size layout at both corners, the layout report and `make pnr-signoff` (outside CI) |
-| `make pnr-signoff` | equivalence of the synthesized and routed netlists with the RTL, a random step run on the synthesized netlist and its reset from unknown values (outside CI) |
-| `make mutants-equiv` | equivalence proofs of the two mutants that no test kills (outside CI) |
-
-## Results
+### Results
 
 The measured figures are listed below with the make target that measured
 them. Accumulation rates are contributions added to the ring per cycle,
@@ -118,6 +90,105 @@ The routed figures are listed below.
 | Core area, utilization with macros | | 229,850 um2, 55.8 % | `make pnr` |
 | Synthesized and routed netlists equal to the RTL | proved | proved | `make pnr-signoff` |
 | Synthesized netlist, random step run and reset from unknown values | pass | pass | `make pnr-signoff` |
+
+## Mesh spike router
+
+One router sits in each tile of a mesh of up to 8 by 8 tiles. It looks up
+the destinations of each spike of its tile, carries them across the mesh as
+multicast flits under X-first routing, hands every copy to the destination
+tile's event port as an axon event, and runs the tile's timestep barrier, so
+that a tile starts step N only once every event of step N-1 due to it has
+been delivered.
+
+```
+                                    link N
+                                      |
+ link W/E/S/N --> pb_mesh_input x4 ---+                  +--> pb_mesh_output x4 --> link N/E/S/W
+                  8-entry buffers,    +- pb_mesh_switch -+    credit counters, live levels
+                  split, hold         |  5x5 multicast   |
+ s_axis_spk --> pb_mesh_inject --> local pb_mesh_input   +--> pb_mesh_eject --> m_axis_evt
+                neuron table,                                 event queue, marker at the head
+                record table
+ step_req/step_done <--> pb_mesh_barrier (S, ARMED, markers, holds)     APB <--> pb_mesh_regs
+```
+
+### Features
+
+- AXI4-Stream spike port and event port in the neuron engine's formats, APB
+  registers, and four mesh links of 93-bit flits with credit flow control and
+  live levels.
+- A neuron table of 2,048 entries and a record table of 4,096 records (a
+  64-bit destination mask and an axon each) on five single-port macros,
+  walked at one record a cycle with no gap between lists.
+- A five-port switch with per-output round-robin allocation and partial
+  multicast grants, so one head flit can leave on all five outputs in one
+  cycle, and 8-entry link buffers that cover the six-cycle credit loop.
+- A marker wave for the timestep barrier, with holds that keep step S + 1
+  flits behind marker(S), an ARMED flag that starts each step once, STOP,
+  RUN, a sink for unused tiles, and FLUSH with a recovery procedure for a
+  reset of one router.
+- Sticky errors with a counter each, traffic counters and the length of the
+  last barrier.
+
+The specification is in `doc/mesh_interface.rst` (Phoebe-SNN mesh spike
+router: interface) and the microarchitecture in `doc/mesh_design.rst`. The C
+register header is `include/pb_mesh_regs.h`.
+
+### Results
+
+The measured figures are listed below with the make target that measured
+them, on the fixed seed of each suite in the simulator of record. The
+targets are the router's design targets.
+
+| Figure | Target | Measured | Target measured by |
+|---|---|---|---|
+| Every output, five inputs streaming unicast flits to five outputs | at least 0.98 flits per cycle | 1.000 | `make test SUITE=mesh_perf` |
+| Five-way multicast head, cycles to leave its input | 1 | 1 | `make test SUITE=mesh_perf` |
+| Injection, one record per spike and many records per spike | at least 0.95 flits per cycle, no gap | 1.000 and 1.000, no gap | `make test SUITE=mesh_perf` |
+| Ejection into a tile that is always ready | at least 0.95 events per cycle | 1.000 | `make test SUITE=mesh_perf` |
+| One hop at zero load | at most 3 cycles | 3 | `make test SUITE=mesh_perf` |
+| Spike handshake to event valid on the same tile, zero load | at most 10 cycles | 7 | `make test SUITE=mesh_perf` |
+| Throughput across four hops of a 3 by 3 mesh | | 1.000 events per cycle | `make test SUITE=mesh_grid` |
+| Barrier on an idle 4 by 4 mesh, last `step_done` of S to last `step_req` of S + 1 | at most 48 cycles | 44 | `make test SUITE=mesh_grid4` |
+| Worst setup slack, 400 MHz, slow corner, before layout | 0 ps or more | +266 ps | `make synth-mesh` |
+| Worst setup path before layout | | CTRL.FLUSH through a link input's offer and the switch into the local input's head register, +266 ps | `make synth-mesh` |
+| Cells (of which registers), synthesis | | 23,282 (6,069) | `make synth-mesh` |
+| Macros (1 neuron table, 4 record table) | 5 | 5 | `make synth-mesh` |
+| Mutants killed (of 30, at most two waived) | 28 | 29 killed, 1 waived | `make mutants` |
+
+## Layout
+
+| Folder | Content |
+|---|---|
+| `rtl/` | RTL, file lists `pb_core.f` and `pb_mesh_router.f` (synthesis) and `chk/pb_chk.f` and `chk/pb_mesh_chk.f` (bound checkers) |
+| `dv/` | Reference models of both blocks, cocotb testbench, suites, mesh and two-tile testbenches (`dv/mesh`), coverage script |
+| `doc/` | Specification, design, design review, verification plans, known issues |
+| `murphi/` | Protocol models of the step protocol, the ring bank pipeline and the mesh link and barrier |
+| `formal/` | SymbiYosys proofs at reduced size |
+| `mutants/` | Mutant draw and run scripts, the mutant table and the equivalence proofs of two mutants |
+| `syn/` | Timing constraints, layout settings, macro placement and the layout report script |
+| `tools/` | Everything that names the simulator, synthesis, layout and equivalence tools; see `tools/README.rst` |
+
+## Use
+
+CI runs `bash .ci/run`, which installs the Python packages into a venv under
+`build/` and calls `make ci`. The make targets are listed below.
+
+| Target | Runs |
+|---|---|
+| `make ci` | lint, model self-tests, test, elab, coverage, formal and mutants, with one closing count |
+| `make lint` | Verilator `-Wall` and slang on the synthesis and checker builds of both blocks, and Verible's format check on every SystemVerilog file |
+| `make selftest` | the self-tests of the reference models of both blocks and of the ring bank model |
+| `make test` | every suite of `dv/suites` on the simulator of record (`SUITE=name` for one) |
+| `make elab` | synthesis read of each block: no latch, loop, undriven or multiply driven net |
+| `make mutants` | the mutants of the units listed in `MUTANT_UNITS` |
+| `make coverage` | every suite of the neuron engine on Verilator with line and branch coverage and the cover points |
+| `make formal` | the SymbiYosys proofs of the neuron engine, by k-induction at reduced size, of its bank router, the sequencer and the accumulation path (bank router and two ring banks) |
+| `make model` | the Murphi protocol models (outside CI) |
+| `make synth` | full-size synthesis of both blocks at 400 MHz, slow corner (`make synth-core`, `make synth-mesh` for one; outside CI) |
+| `make pnr` | synthesis, full-size layout of the neuron engine at both corners, the layout report and `make pnr-signoff` (outside CI) |
+| `make pnr-signoff` | equivalence of the synthesized and routed netlists with the RTL, a random step run on the synthesized netlist and its reset from unknown values (outside CI) |
+| `make mutants-equiv` | equivalence proofs of the two mutants that no test kills (outside CI) |
 
 Synthesis, layout and equivalence run on the team's tools, which
 `tools/README.rst` names with their versions.
