@@ -113,6 +113,7 @@ module pb_mesh_input
   logic                            head_filled_q;
   pb_mesh_flit_t                   head_flit_q;
   logic          [  NUM_PORTS-1:0] head_pending_q;
+  input_entry_t                    store_head;
   input_entry_t                    head_entry_next;
   logic                            head_open;
   logic                            head_load;
@@ -268,7 +269,16 @@ module pb_mesh_input
   assign store_empty = store_count_q == '0;
   assign head_open = !head_filled_q || pop;
   assign head_load = head_open && (!store_empty || write_valid);
-  assign head_entry_next = store_empty ? write_entry : store_q[store_read_ptr_q];
+  // The store is not a power of two deep, so its read is a mux over the
+  // places that exist rather than an index that could pass the end.
+  always_comb begin
+    store_head = store_q[0];
+    for (int unsigned entry = 1; entry < StoreDepth; entry++) begin
+      if (store_read_ptr_q == StorePtrW'(entry)) store_head = store_q[entry];
+    end
+  end
+
+  assign head_entry_next = store_empty ? write_entry : store_head;
   assign store_push = write_valid && !(store_empty && head_open);
   assign store_pop = head_open && !store_empty;
 
