@@ -1,11 +1,11 @@
 ==========================================
-Phoebe-SNN neuron engine: design review
+Phoebe-SNN: design review
 ==========================================
 
 .. sectnum::
 
-Findings
-========
+Neuron engine
+=============
 
 The plan of the block was reviewed against the requirements before any RTL
 was written, by working concrete cases through it: operations that meet on
@@ -171,7 +171,7 @@ with the fix made and the test or run that covers it.
        ``top_regs`` and ``top_step`` STEP write tests
 
 Points worked through and found sound
-=====================================
+-------------------------------------
 
 The reviewers also worked through the forwarding depth for the five-stage
 pipeline, the epoch counter races at acceptance, lookup and retirement, the
@@ -180,3 +180,152 @@ per neuron and slot through the packing of two lists in flight, the Clear
 cadence against the lockstep lanes, the 560-cycle phase budget, the striped
 fetch rate, the macro port counts and the timing of the forward, add and
 clamp loop, and found no fault in them.
+
+Mesh spike router
+=================
+
+The router's plan was reviewed in the same way before its RTL was written,
+against the requirements, the plan and the neuron engine's timestep
+protocol, looking for faults in ordinary operation, at limits and at mode
+changes, and against the budgets. Rows R1 to R6 are those findings. The RTL
+was then read against the specification before the top-level suites were
+complete (rows R7 to R12), and row R13 was found by the mesh testbench.
+Tests named below are in the suites of ``dv/suites``, and the protocol model
+is run by ``make model``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 11 25 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Tile A lowers ``step_done`` and inserts marker(S) while tile B is
+       still in phase S. Barrier S - 1 is complete and S has not moved, so A
+       raises ``step_req`` again at once, its tile runs step S + 1, B's step
+       S events reach it late and are dropped, and A later inserts a second
+       marker(S). Clearing and setting RUN during a barrier does the same.
+     - contract violation, events dropped
+     - An ARMED flag, set by reset, a STEP write and barrier completion and
+       cleared when a step starts. RUN and STOP only gate the start.
+     - ``mesh_grid``: ``grid_slow_tile`` (no ``step_req`` of S + 1 before
+       the last ``step_done`` of S, checked after every run);
+       ``mesh_modes``: ``modes_run_pause``; protocol model
+   * - R2
+     - TILE_EN is cleared while the tile is in phase S. Marker(S) is
+       inserted at once, the tile's remaining step S spikes travel behind it,
+       are held at every router and reach their tiles after step S + 1
+       events, so they are dropped as late.
+     - data loss
+     - TILE_EN is sampled when a step starts and may change only while RUN
+       is clear and the handshake idle. Otherwise the write is refused with
+       PSLVERR.
+     - ``mesh_modes``: ``modes_tile_en_refused``, ``modes_tile_disable``;
+       ``mesh_errors``: ``apb_tile_en_change_refused``
+   * - R3
+     - Router A is still at S because its tile takes events slowly, while
+       neighbour B has completed barrier S and sends marker(S + 1). A rule
+       that drops every marker whose step is not S throws it away, and
+       barrier S + 1 hangs across the mesh.
+     - hang
+     - A marker's step is compared only at the head of an input that is not
+       holding, so marker(S + 1) waits behind the hold.
+     - ``mesh_grid``: ``grid_slow_tile``; ``mesh_router``:
+       ``mesh_barrier_hold``; protocol model
+   * - R4
+     - An unused tile (TILE_EN clear, its engine in reset) never takes
+       events. Its ejection queue fills, every head that includes the local
+       part keeps its slot, credits run out upstream and the mesh stalls.
+       Marker(S) never reaches the ejection head, so the barrier hangs.
+     - hang
+     - With TILE_EN clear, ejection sinks events (counted) and consumes
+       markers without offering anything.
+     - ``mesh_modes``: ``modes_unused_tile``; ``mesh_router``:
+       ``mesh_tile_disabled_sinks``
+   * - R5
+     - A four-entry link buffer against a credit round trip of five to six
+       cycles gives 0.67 to 0.8 flits per cycle on every link, missing the
+       0.98 and 0.95 targets.
+     - target missed
+     - Link inputs hold 8 entries against a six-cycle loop, which the
+       specification states cycle by cycle. The link models return credits
+       with that latency.
+     - ``mesh_perf``: ``perf_five_streams``; ``mesh_grid``:
+       ``grid_hop_throughput``
+   * - R6
+     - After a reset of one router, recovery by a STEP write releases holds
+       but leaves buffers full. Stale step S + 1 flits reach tiles whose
+       STEP is being written, and a stale marker(S + 1) counts as seen
+       before the rerun's events arrive.
+     - contract violation after a reset alone
+     - CTRL.FLUSH, a level that discards every flit taken, empties buffers
+       and queues, clears barrier state and shows EMPTY. Recovery flushes
+       every router and waits for EMPTY before writing STEP.
+     - ``mesh_reset``: ``reset_corner``, ``reset_edge``, ``reset_centre``;
+       ``mesh_modes``: ``modes_flush_recovery``
+   * - R7
+     - A marker arrives on a link with a non-zero mask outside the input's
+       subtree. The input flags ERROR.ROUTE for it, although a marker's
+       axon and mask are ignored.
+     - wrong error
+     - The route check applies to event flits only, and a marker's axon and
+       mask are cleared at the buffer write.
+     - ``mesh_errors``, ``mesh_errors_small``:
+       ``route_marker_mask_ignored``
+   * - R8
+     - A STEP write while a barrier wave is in flight (RUN and BUSY clear)
+       leaves marker(S_old) in the ejection queue. Its consumption marks the
+       local output as sent for the new S, so barrier S_new completes with
+       step S_new events still buffered and ``step_req`` of S_new + 1 rises
+       early.
+     - contract violation
+     - The local sent flag is set only by a consumed marker whose step
+       equals S. A stale marker is consumed and ignored.
+     - barrier checker ``a_stale_marker_ignored``; ``mesh_modes``:
+       ``modes_step_mismatch``
+   * - R9
+     - PREADY follows PSEL and PENABLE in the access cycle of a register
+       access, a path from the APB inputs to an output.
+     - port timing
+     - PREADY comes from a flop set in the setup phase of a register access
+       or at the completion of a table access.
+     - ``mesh_regs``: ``regs_wait_states_under_traffic``; register checker
+       ``a_ready_one_cycle``
+   * - R10
+     - A flit granted in the cycle in which a neighbour's reset begins is
+       sent in the next cycle, with the registered live level already low,
+       and counted.
+     - specification mismatch
+     - The output valid is gated by the registered live level.
+     - ``mesh_router``: ``mesh_neighbour_reset``; output checker
+       ``a_silent_to_dead_receiver``
+   * - R11
+     - Counter and barrier pulses ran from one unit through a second into a
+       third (injection flit queue, local input route check and a 32-bit
+       counter add at 46 ps of slack; a link input's live flop through the
+       switch and the ejection bypass into a counter).
+     - timing
+     - Every pulse into the register file or the barrier leaves a flop in
+       its own unit, the local copy is registered on entry to ejection and
+       the dead route check of the local input is removed.
+     - ``make synth-mesh``
+   * - R12
+     - Several control flops were not reset (table request fields, PRDATA,
+       injection marker and pair flags), so their value after reset was
+       undefined.
+     - robustness
+     - Every control flop is reset.
+     - ``mesh_router``: ``mesh_first_cycle_after_reset``; every suite runs
+       from a random initial state
+   * - R13
+     - A neighbour returns a credit pulse in the first cycle after the
+       router's reset. The output's credit flop takes it after the live level
+       has been registered high, so the counter reaches 9 and the output
+       sends a ninth flit into a full buffer.
+     - data loss at the neighbour
+     - A credit pulse is taken only while the receiver was already seen
+       live, as the specification states for the first cycle after reset.
+     - ``mesh_router``: ``mesh_stray_credit_not_live``; output checker
