@@ -1,6 +1,6 @@
-==============================================
-Phoebe-SNN neuron engine: protocol models
-==============================================
+==============================
+Phoebe-SNN: protocol models
+==============================
 
 .. sectnum::
 
@@ -10,12 +10,15 @@ treats the step handshake, the tag window and the epoch drain as messages
 between the barrier controller, the event sources and the tile.
 ``murphi/ring_bank.m`` follows one ring bank cycle by cycle, with its 16 slot
 macros, the wrap stage, the accumulate pipeline, forwarding, combining and the
-Clear walk. Both run at the smallest size at which requests collide, and
-``make model`` checks both (section 3).
+Clear walk. Both run at the smallest size at which requests collide. The link
+and barrier protocol of the mesh spike router is covered by
+``murphi/mesh_protocol.m`` (section 3), and ``make model`` checks all three
+(section 4).
 
 The decisions in sections 1.4 and 2.4 are binding on the RTL of
-``pb_step_seq``, ``pb_ingress`` and ``pb_ring_bank``. Each counterexample in
-sections 1.5 and 2.5 is a test case for the testbench. Each was found by a
+``pb_step_seq``, ``pb_ingress`` and ``pb_ring_bank``, and those in section 3.4
+on ``pb_mesh_router``. Each counterexample in
+sections 1.5, 2.5 and 3.5 is a test case for the testbench. Each was found by a
 run of the model with one rule taken out or changed (for case S-1, with a
 stricter property), and the models as committed pass.
 
@@ -399,12 +402,261 @@ word 0, the ring starts at zero, and no step is in its phase at cycle 0.
      - The accumulate issues in cycle 2 to slot N mod 16. Slot N mod 16
        holds +1 for n, and the stage holds 0.
 
+Mesh router model
+=================
+
+Model
+-----
+
+The model holds a 2 by 2 mesh of routers, each with its tile, and the host
+that writes their registers. Tile r sits at (r mod 2, r / 2), so the X link of
+router r goes to router r xor 1 and the Y link to router r xor 2. Every flit,
+credit, marker and handshake level change is a message, and a message that the
+receiving state does not expect is an error.
+
+Each router has a link input and a link output on X and Y, the local input and
+the local output with its ejection queue. A link output holds a credit counter
+for the input buffer at the other end. The switch grants one output copy at a
+time, so a multicast head can leave on some of its outputs and later on the
+others, and it holds its buffer slot until its last copy has left. The copy on
+output o carries the mask bits of region o, and the receiving input computes
+its request vector from them.
+
+The barrier follows the router interface specification (section 9). The tile
+handshake sends ``step_req`` and ``step_done`` over one-place wires in each
+direction, and the marker request of the step is raised when ``step_done`` is
+seen high, or at the start of a step with TILE_EN clear. Inputs pop markers,
+set their seen flag and hold. Marker(S) is sent on an output once every input
+that feeds it has seen marker(S), and completion increments S, sets ARMED and
+releases the holds.
+
+Tiles 0 and 3 run the full four-phase handshake and may be slow, so a
+neighbour can run one step ahead of them. In each step tile 0 sends no spike or
+one broadcast spike, and tile 3 no spike or one spike to the other tile of its
+column (tile 1). Tiles 1 and 2 run their whole handshake in one move and send
+no spikes. Every tile checks the barrier contract of the neuron engine on each
+event it accepts, with N the next step whose phase has not ended. An event
+tagged N is accepted, an event tagged N-1 only if no event tagged N has been
+accepted since N changed, and any other tag is an error.
+
+The host can run in two modes, chosen at the start. In the plain mode it
+clears RUN in router 0 once, at any point, and sets it again, and in one
+start state tile 1 has TILE_EN clear and its router sinks every event. In the
+recovery mode it runs the recovery procedure once, either at any point of
+normal operation or right after a reset of router 3 alone, and then lets the
+mesh run on.
+
+Size and what is left out
+-------------------------
+
+The model is reduced as listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - In the model
+   * - Mesh
+     - 2 by 2. Edge ports are left out, and the barrier counts them as seen
+       and sent.
+   * - Buffers
+     - Link and local inputs hold 2 flits, the ejection queue 2 entries. The
+       output register, the link and the input register are folded into the
+       buffer write.
+   * - Steps
+     - Held modulo 3. Whenever no router is at step 0, every stored step
+       number moves down by one, so the routers are at steps 0 and 1 in normal
+       operation.
+   * - Spikes
+     - At most one per tile and step, from tiles 0 and 3 only. One flit per
+       spike (one record).
+   * - Internal moves
+     - Marker pops, marker sends, credit returns, marker consumption,
+       barrier completion, the sink and the FLUSH discard are taken as soon
+       as they are enabled, because no other move can disable them.
+   * - Host
+     - RUN toggled once (plain mode), one recovery per run (recovery mode).
+       The host writes the routers in index order. Clearing RUN, clearing
+       FLUSH and the STEP writes each act on the whole mesh in one move.
+   * - Reset
+     - Router 3 only, as one move in which both ends of its links see the
+       reset, followed at once by the start of the recovery.
+
+The model leaves out the cycle timing of the link (section 4 of the router
+interface specification), credits in flight (a credit returns in the move that
+frees its slot), round-robin order, the neuron and record tables, STOP, the
+APB interface, error counters, and the spike queue between the spike port and
+the local input. Events of tiles 1 and 2 and masks other than the two above
+are not generated, and neither mode combines the sink with a recovery. The
+liveness properties of rumur are not used, because their proof on this state
+space takes longer than the time limit. Progress is checked by the stuck-state
+check together with the quiet-mesh invariant below.
+
+Properties
+----------
+
+The properties checked are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Check
+   * - Barrier contract
+     - When a router raises ``step_req`` for step N, no event tagged N-1 is
+       still owed to its tile. Every accepted event is tagged N, or N-1
+       before any event tagged N.
+   * - Exactly once
+     - A ghost table holds, per source, step and destination, whether a copy
+       is owed. A spike sets the bits of its mask, and each delivery (or sink)
+       must find its bit set and clears it. FLUSH and reset clear the bits of
+       the copies they destroy.
+   * - Credits
+     - Every credit counter lies between 0 and 2 and equals the free slots of
+       the input at the other end minus the credits on their way back.
+   * - Marker order
+     - Each link carries only events of the step after the last marker sent
+       on it, and markers in step order, so no event of step S follows
+       marker(S) and none of step S+1 precedes it.
+   * - Routing
+     - Every copy stays inside the subtree of the input it enters.
+   * - Barrier
+     - In normal operation no marker of another step reaches an input, and the
+       local output consumes only marker(S). No router is more than one step
+       ahead of another.
+   * - Progress
+     - No state is without a successor (stuck-state check), and whenever
+       every message has been delivered and every tile is idle, all routers
+       are at the same step. RUN is toggled only once, so a barrier that
+       cannot complete leaves the model stuck.
+   * - Handshake
+     - No level change of ``step_req`` or ``step_done`` arrives in a state that
+       does not expect it, and neither wire changes twice before it is
+       sampled.
+
+The run reaches these cover points: a head granted on some outputs and waiting
+for others, a router one step ahead of another, a holding input with an event
+of the next step behind its marker, RUN clear with a barrier in progress, an
+event tagged N-1 accepted after the tile finished step N-1, and a completed
+recovery after a router reset.
+
+Decisions
+---------
+
+The model required the decisions below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 94
+
+   * - #
+     - Decision
+   * - M1
+     - The marker request of the local output drops as soon as the switch
+       has put marker(S) into the ejection queue, and stays low until
+       completion. The local sent flag is still set when ejection consumes
+       the marker (case M-1).
+   * - M2
+     - The recovery waits, after clearing RUN, until STATUS.BUSY and
+       STATUS.STEP_DONE are clear in every router and STATUS.STEPPING is clear
+       in every tile. STATUS.BUSY alone is clear at once after a router reset,
+       while its tile may still run the step that the reset cut short
+       (case M-2).
+   * - M3
+     - Each step of the recovery is completed in every router before the
+       next one starts: FLUSH is cleared everywhere, then STEP is written in
+       every router and tile, then RUN is set (case M-3).
+   * - M4
+     - Under FLUSH a flit already in an output register still goes out on
+       the link, where the receiver discards it and returns its credit.
+       Dropping it at the sender would lose the credit, and EMPTY would never
+       be set.
+   * - M5
+     - A router whose registered ``step_done`` is high after reset treats it
+       as a rise while idle (STEP_PROTOCOL) and starts no step until it has
+       fallen.
+   * - M6
+     - ARMED and the hold of an input are both needed. Without ARMED a router
+       repeats its step once the handshake is idle (case M-4), and without
+       the hold an event of step S+1 can overtake an event of step S at the
+       local output (case M-5).
+
+Note that in the RTL the marker request of a link output is a flop. Its next
+value must take ``marker_sent`` of the same cycle into account, or the marker
+is sent twice. The model works at message level and cannot show this.
+
+Counterexamples
+---------------
+
+Cases M-1 to M-3 were found with the rules of the router interface
+specification as first written, and cases M-4 and M-5 with the rule named taken
+out. Steps are numbered from 0 after reset, and all routers have RUN and
+TILE_EN set unless stated otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 14 30 25 25
+
+   * - #
+     - Rule
+     - Stimulus
+     - Expected outcome
+     - Observed in the model
+   * - M-1
+     - local sent flag set only at consumption, request still up
+     - No spikes. All four tiles finish step 0. Keep RUN clear in router 3
+       after its barrier of step 0 completes, so that its marker(1) is never
+       sent.
+     - Router 1 puts one marker(0) into its ejection queue. It completes
+       step 0 once and does not complete step 1 (CNT_BARRIERS stays 1,
+       STATUS.SENT local bit clear after completion).
+     - Router 1 puts marker(0) into the ejection queue twice. The second is
+       consumed after completion and sets the local sent flag of step 1, so
+       the barrier of step 1 can complete without marker(1) from router 3.
+   * - M-2
+     - recovery waits for STATUS.BUSY only
+     - Router 3 raises ``step_req`` for step 0 and is reset before its tile
+       has raised ``step_done``. Run the recovery.
+     - The host waits until tile 3 has finished the cut step and its
+       ``step_done`` has fallen. The STEP write to tile 3 is taken, and the
+       next ``step_req`` rises with ``step_done`` low.
+     - BUSY is clear at once after the reset, the STEP write to tile 3 is
+       refused, and ``step_req`` rises again before tile 3 has seen it fall,
+       with the cut step still running.
+   * - M-3
+     - recovery steps done router by router
+     - Start the recovery at any point. After EMPTY, clear FLUSH, write STEP
+       and set RUN in router 0 before clearing FLUSH in routers 1 to 3.
+     - The mesh completes the next barrier in every router.
+     - Marker(S) of router 0 is discarded by routers 1 and 2 under FLUSH.
+       Router 0 completes step S, routers 1 to 3 wait for its marker forever,
+       and the mesh stops.
+   * - M-4
+     - ARMED
+     - Tile 0 sends a broadcast spike in step 0 and is slow to raise
+       ``step_done``. Tile 1 finishes step 0 early.
+     - Router 1 raises ``step_req`` once for step 0 and again only after
+       the barrier of step 0 has completed.
+     - Router 1 starts step 0 again as soon as its handshake is idle, and
+       the event tagged 0 from tile 0 reaches tile 1 at N = 2, outside its
+       window.
+   * - M-5
+     - hold of an input
+     - Tile 3 sends a spike tagged 0 to tile 1, and its copy waits in the Y
+       input of router 1 (tile 1 ``tready`` low). Tile 0 sends a broadcast
+       spike tagged 1 once router 0 has completed step 0. Raise ``tready``.
+     - Tile 1 receives the event tagged 0 before the event tagged 1.
+     - The event tagged 1 overtakes at the local output, and the event
+       tagged 0 is late at tile 1.
+
 Running the models
 ==================
 
 ``make model`` generates each verifier with rumur 2025.02.02 (stuck-state
 deadlock detection, two threads), compiles it with ``-O2 -mcx16`` and runs
-the two models one after the other. It fails on any error, a time-out of 300
+the three models one after the other. It fails on any error, a time-out of 300
 seconds per model, or a log without the verifier's verdict. It runs outside
 CI, and its output goes to ``build/murphi``. The last runs gave the results
 below.
@@ -420,12 +672,18 @@ below.
    * - ``step_protocol.m``
      - 2,692,512
      - 13,308,380
-     - 60 s
+     - 56 s
    * - ``ring_bank.m``
      - 796,724
      - 1,530,911
-     - 170 s
+     - 167 s
+   * - ``mesh_protocol.m``
+     - 2,100,782
+     - 12,726,844
+     - 244 s
 
 Most of the ring bank run time is the liveness proof, which runs on one
-thread after the search. The variants that produced the counterexamples are
+thread after the search. The mesh model is close to the time limit on a loaded
+machine, and a larger spike pattern or a third spiking tile needs a longer
+limit. The variants that produced the counterexamples are
 not part of ``make model``.
