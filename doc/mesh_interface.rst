@@ -586,7 +586,9 @@ neighbour that has already moved on waits in the buffer behind the events of
 step S + 1 until the hold ends.
 
 The barrier requests marker(S) on an output once every input that feeds the
-output has seen marker(S) and the output has not yet sent it. The inputs that
+output has seen marker(S) and the output has not yet sent it. The request
+ends in the cycle the switch sends the marker, on the local output as well,
+so each output sends marker(S) exactly once per barrier. The inputs that
 feed each output are listed below. Edge inputs count as seen.
 
 .. list-table::
@@ -660,13 +662,20 @@ A mesh whose barrier has stopped (after a reset of a router, a STEP write in
 flight or a protocol error) is restarted as follows.
 
 1. Clear CTRL.RUN in every router.
-2. Wait until STATUS.BUSY is clear in every router.
+2. Wait until STATUS.BUSY and STATUS.STEP_DONE are clear in every router and
+   no step is in progress in any tile (STATUS.STEPPING of the neuron engine
+   clear). A tile whose router was reset in the middle of its step finishes
+   that step on its own.
 3. Set CTRL.FLUSH in every router.
 4. Wait until STATUS.EMPTY is set in every router.
 5. Clear CTRL.FLUSH in every router.
 6. Write the same step to STEP in every router and in every tile's neuron
    engine.
 7. Set CTRL.RUN in every router.
+
+Each step must be finished in every router before the next step starts in
+any router. A router whose RUN is set again while a neighbour still has
+FLUSH set would send its marker into the flush and stop the barrier.
 
 Reset
 =====
