@@ -132,7 +132,9 @@ been delivered.
 
 The specification is in `doc/mesh_interface.rst` (Phoebe-SNN mesh spike
 router: interface) and the microarchitecture in `doc/mesh_design.rst`. The C
-register header is `include/pb_mesh_regs.h`.
+register header is `include/pb_mesh_regs.h`. The link and barrier protocol is
+model-checked in Murphi on a 2 by 2 mesh (`make model`, Phoebe-SNN: protocol
+models).
 
 ### Results
 
