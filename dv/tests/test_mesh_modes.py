@@ -6,6 +6,7 @@ import copy
 
 import cocotb
 
+import dv.model.pb_mesh_model as mm
 import dv.tb.mesh_regs as regs
 from dv.tb.mesh_grid_env import TILE_DONE, TILE_PHASE, TILE_SEND, MeshGridEnv, TrafficPlan
 
@@ -281,5 +282,183 @@ async def modes_step_mismatch(dut):
     since = env.mark()
     links = env.link_events()
     results = await env.run_steps(plan.spikes(3))
+    await check_run(env, results, since, links)
+    env.finish()
+
+
+# ============================================================================
+# Barrier with one router held
+# ============================================================================
+def local_sent(status):
+    return regs.status_field(status, regs.STATUS_SENT_SHIFT) >> mm.LOCAL & 1
+
+
+@cocotb.test()
+async def modes_barrier_once_with_run_held(dut):
+    """No spikes. Every tile ends step S, and the corner router then keeps
+    RUN clear from the completion of its barrier of S while the others go
+    on into S + 1. No other router completes S + 1 without the corner's
+    marker: CNT_BARRIERS rises by exactly one, the local output has not
+    sent and STEP stays at S + 1. With RUN set again at the corner the mesh
+    completes S + 1 once."""
+    env = MeshGridEnv(dut)
+    first = 0x0300
+    await env.start(step=first)
+    env.random_stalls(spike=(0, 0), event=(0, 60), phase=(0, 40))
+    corner = env.tile_of(0, 0)
+    others = [tile for tile in range(env.tiles) if tile != corner]
+    beside = [env.tile_of(1, 0), env.tile_of(0, 1)]
+    since = env.mark()
+    links = env.link_events()
+    marks = [env.steps_done(tile) for tile in range(env.tiles)]
+
+    # The corner stops in front of S + 1, the others in front of S + 2
+    await env.write_stop(first + 1, tiles=[corner])
+    await env.write_stop(first + 2, tiles=others)
+    await env.set_ctrl(run=True)
+    await env.wait_for(lambda: env.steps_done(corner) > marks[corner], 4000, "step S at the corner tile")
+    start = env.cycle
+    while await env.read(corner, "STEP") != first + 1:
+        if env.cycle - start > 4000:
+            await env.diagnose()
+            raise AssertionError("the corner router did not complete the barrier of S")
+    await env.set_ctrl([corner], run=False)
+
+    # The others run S + 1 and must stop in its barrier
+    await env.wait_for(lambda: all(env.steps_done(tile) - marks[tile] >= 2 for tile in others), 6000,
+                       "step S + 1 at every other tile")
+    for note, hold in (("at the hold", 400), ("later in the hold", 1200)):
+        await env.cycles(hold)
+        for tile in range(env.tiles):
+            step = await env.read(tile, "STEP")
+            barriers = await env.read(tile, "CNT_BARRIERS")
+            status = await env.status(tile)
+            env.check(step == first + 1, f"{note}: tile {tile} STEP {step:#x}, expected {first + 1:#x}")
+            env.check(barriers == 1, f"{note}: tile {tile} CNT_BARRIERS {barriers}, expected 1")
+            if tile in beside:
+                env.check(not local_sent(status), f"{note}: tile {tile} STATUS {status:#x} shows the local "
+                                                  f"output sent")
+                env.check(not status & (regs.STATUS_ARMED | regs.STATUS_BUSY),
+                          f"{note}: tile {tile} STATUS {status:#x}, expected step S + 1 started and ended")
+        env.check(env.steps_done(corner) - marks[corner] == 1, f"{note}: the corner tile left step S")
+
+    # RUN again at the corner, the mesh stops in front of S + 2
+    await env.write_stop(first + 2, tiles=[corner])
+    await env.set_ctrl([corner], run=True)
+    await env.wait_stopped(first + 2, marks, 2)
+    results = [env.model.run_step({}), env.model.run_step({})]
+    env.collect()
+    for tile in range(env.tiles):
+        ran = [record.step for record in env.step_records[tile][since[1][tile]:]]
+        env.check(ran == [first, first + 1], f"tile {tile}: steps {[hex(step) for step in ran]}")
+    await check_run(env, results, since, links)
+    env.finish()
+
+
+# ============================================================================
+# Recovery order
+# ============================================================================
+async def wait_steps_ended(env, limit=20000):
+    """RUN clear everywhere: every handshake idle, STATUS.STEP_DONE low and
+    every tile model idle."""
+    await env.wait_for(lambda: all(env.tile_idle(tile) for tile in range(env.tiles)), limit, "tiles idle")
+    await env.wait_status(regs.STATUS_BUSY | regs.STATUS_STEP_DONE, False, limit=limit)
+
+
+@cocotb.test()
+async def modes_recovery_order(dut):
+    """Recovery from a run stopped while its marker wave is in flight.
+    FLUSH is cleared in every router once EMPTY is set in all of them, and
+    only then is STEP written and RUN set. The barrier then completes in
+    every router and the run matches the model."""
+    env = MeshGridEnv(dut)
+    await env.start(step=0x7FFE)
+    plan = await started(env, BROADCAST_HEAVY)
+    env.random_stalls(spike=(0, 60), event=(60, 200), phase=(0, 30))
+    since = env.mark()
+    expected_model = copy.deepcopy(env.model)
+    spikes = plan.spikes(10, most=14, quiet=0.0)
+    await env.begin_steps(spikes)
+    expected = [expected_model.run_step(step_spikes) for step_spikes in spikes]
+
+    # Stop with a barrier in flight
+    await env.cycles(env.random.randint(200, 600))
+    await env.wait_tile_state({TILE_DONE})
+    await env.set_ctrl(run=False)
+    await wait_steps_ended(env)
+    await env.set_ctrl(flush=True)
+    await env.wait_status(regs.STATUS_EMPTY, True)
+    env.check_events_partial(expected, since)
+
+    # Every FLUSH clear before the first STEP write
+    await env.set_ctrl(flush=False)
+    for tile in range(env.tiles):
+        ctrl = await env.read(tile, "CTRL")
+        env.check(ctrl == regs.CTRL_TILE_EN, f"tile {tile}: CTRL {ctrl:#x} before the STEP writes")
+    step = env.random.randrange(1 << 16)
+    await env.write_step(step)
+    await env.load_tile_step(step)
+    await env.clear_counters()
+
+    since = env.mark()
+    links = env.link_events()
+    steps = 6
+    results = await env.run_steps(plan.spikes(steps))
+    for tile in range(env.tiles):
+        barriers = await env.read(tile, "CNT_BARRIERS")
+        env.check(barriers == steps, f"tile {tile}: CNT_BARRIERS {barriers} after {steps} steps")
+    await check_run(env, results, since, links)
+    env.finish()
+
+
+@cocotb.test()
+async def modes_run_into_flush(dut):
+    """RUN set again while one router still has FLUSH set, against the
+    recovery order. The markers that reach the flushed router are dropped,
+    so no router completes the barrier, and the mesh holds until the
+    recovery procedure is run in the right order."""
+    env = MeshGridEnv(dut)
+    first = 0x0020
+    await env.start(step=first)
+    plan = await started(env)
+    env.random_stalls(spike=(0, 0), event=(0, 60), phase=(0, 30))
+    flushed = env.tile_of(1, 0)
+    others = [tile for tile in range(env.tiles) if tile != flushed]
+    links = len(env.model.routers[flushed].live_links)
+
+    # Recovery with the flushed router left behind
+    await env.set_ctrl(flush=True)
+    await env.wait_status(regs.STATUS_EMPTY, True)
+    await env.set_ctrl(others, flush=False)
+    await env.write_step(first)
+    await env.load_tile_step(first)
+    marks = [env.steps_done(tile) for tile in range(env.tiles)]
+    await env.write_stop(first + 1)
+    await env.set_ctrl(others, run=True)
+    await env.wait_for(lambda: all(env.steps_done(tile) > marks[tile] for tile in others), 6000,
+                       "step S at every other tile")
+    await env.cycles(400)
+    dropped = await env.read(flushed, "CNT_DROPPED")
+    env.check(dropped == links, f"tile {flushed}: CNT_DROPPED {dropped} under FLUSH, {links} markers expected")
+
+    # FLUSH cleared late and RUN set, the barrier stays stopped
+    await env.set_ctrl([flushed], flush=False)
+    await env.set_ctrl([flushed], run=True)
+    await env.wait_for(lambda: env.steps_done(flushed) > marks[flushed], 6000, "step S at the late tile")
+    await env.cycles(800)
+    for tile in range(env.tiles):
+        step = await env.read(tile, "STEP")
+        barriers = await env.read(tile, "CNT_BARRIERS")
+        env.check(step == first and barriers == 0,
+                  f"tile {tile}: STEP {step:#x} CNT_BARRIERS {barriers} with markers lost in a flush")
+
+    # Recovery in the right order, then a run from the model
+    await env.set_ctrl(run=False)
+    await wait_steps_ended(env)
+    await env.recover(first + 0x10)
+    await env.clear_counters()
+    since = env.mark()
+    links = env.link_events()
+    results = await env.run_steps(plan.spikes(4))
     await check_run(env, results, since, links)
     env.finish()
