@@ -9,7 +9,7 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 import dv.model.pb_mesh_model as mm
 import dv.tb.mesh_regs as regs
-from dv.tb.mesh_grid_env import APB_ADDR_W, MeshGridEnv, TrafficPlan, source_axon
+from dv.tb.mesh_grid_env import APB_ADDR_W, TILE_PHASE, MeshGridEnv, TrafficPlan, source_axon
 
 # Outputs of a router that are low in reset and in the first cycle after it
 QUIET_OUTPUTS = ("spk_tready", "evt_tvalid", "step_req", "link_tx_valid", "link_rx_credit", "link_live_out",
@@ -370,3 +370,104 @@ async def reset_edge(dut):
 async def reset_centre(dut):
     """The centre router reset in mid-traffic, then recovery."""
     await reset_one(dut, "centre")
+
+
+# ============================================================================
+# Reset in the middle of a tile's step
+# ============================================================================
+async def watch_handshake(env, tile, log):
+    """Record every cycle in which step_done is high at tile, and fail any
+    step_req that rises at a tile while its step_done is still high."""
+    dut = env.dut
+    request = int(dut.step_req.value)
+    while True:
+        await RisingEdge(dut.clk)
+        now_request = int(dut.step_req.value)
+        done = int(dut.step_done.value)
+        risen = now_request & ~request
+        for other in range(env.tiles):
+            if risen >> other & 1:
+                env.check(not done >> other & 1, f"tile {other}: step_req rose in cycle {env.cycle} with "
+                                                 f"step_done high")
+        if done >> tile & 1:
+            log.append(env.cycle)
+        request = now_request
+
+
+@cocotb.test()
+async def reset_in_tile_step_recovery(dut):
+    """A router reset after step_req of its tile has risen and before the
+    tile raises step_done. The tile ends that step on its own and holds
+    step_done high for one cycle. The recovery waits for it, with BUSY and
+    STEP_DONE clear in every router, and its STEP writes are taken. The
+    next step_req rises with step_done low and the run matches the model."""
+    env = MeshGridEnv(dut)
+    await env.start(step=0x1200)
+    plan = await traffic_plan(env)
+    env.random_stalls(spike=(0, 60), event=(0, 120), phase=(0, 30))
+    tile = env.tile_of(env.mesh_x // 2, env.mesh_y // 2)
+    env.set_tiles([tile], phase=255)
+    await clean_run(env, plan, steps=2)
+
+    # Quiet at the reset tile, so its step ends with no spike to offer
+    since = env.mark()
+    expected_model = copy.deepcopy(env.model)
+    spikes = plan.spikes(20, most=10, quiet=0.0)
+    for step_spikes in spikes:
+        step_spikes[tile] = []
+    await env.begin_steps(spikes)
+    expected = [expected_model.run_step(step_spikes) for step_spikes in spikes]
+    done_cycles = []
+    watcher = cocotb.start_soon(watch_handshake(env, tile, done_cycles))
+
+    # A phase long enough that the reset lands inside it
+    handle = env.tile_models[tile]
+    start = env.cycle
+    while not (env.tile_state(tile) == TILE_PHASE and int(handle.phase_left.value) >= 16):
+        if env.cycle - start > 20000:
+            raise AssertionError(f"tile {tile}: no step phase of 16 cycles or more")
+        await RisingEdge(dut.clk)
+    step_in_reset = int(handle.tile_step.value)
+    steps_before = env.steps_done(tile)
+    env.set_tiles([tile], check=False)
+    await env.reset_router(tile)
+    env.log.info("router %d reset in step %#x of its tile, released in cycle %d", tile, step_in_reset, env.cycle)
+    env.check(not done_cycles, f"tile {tile}: step_done high in cycles {done_cycles} before the reset ended")
+
+    # 1 and 2: RUN clear, every step ended
+    await env.set_ctrl(run=False)
+    await env.wait_for(lambda: env.steps_done(tile) > steps_before, 4000, "the step of the reset router's tile")
+    await env.wait_for(lambda: all(env.tile_idle(other) for other in range(env.tiles)), 20000, "tiles idle")
+    await env.wait_status(regs.STATUS_BUSY | regs.STATUS_STEP_DONE, False)
+    env.collect()
+    record = env.step_records[tile][-1]
+    env.check(record.step == step_in_reset and record.early_drop,
+              f"tile {tile}: last step {record.step:#x} early drop {record.early_drop}, expected step "
+              f"{step_in_reset:#x} ended after step_req fell")
+    env.check(len(done_cycles) == 1, f"tile {tile}: step_done high in cycles {done_cycles}, expected one cycle")
+
+    # The late step_done meets an idle handshake at the reset router
+    error = await env.read(tile, "ERROR")
+    count = await env.read(tile, "CNT_ERR_STEP_PROTOCOL")
+    env.check(error & regs.ERROR_BITS["STEP_PROTOCOL"] and count == 1,
+              f"tile {tile}: ERROR {error:#x} CNT_ERR_STEP_PROTOCOL {count} after the late step_done")
+
+    # 3 to 6: flush, then the STEP writes, which must be taken
+    await env.set_ctrl(flush=True)
+    await env.wait_status(regs.STATUS_EMPTY, True)
+    await env.set_ctrl(flush=False)
+    step = env.random.randrange(1 << 16)
+    await env.write_step(step)
+    for other in range(env.tiles):
+        value = await env.read(other, "STEP")
+        env.check(value == step, f"tile {other}: STEP {value:#x} after writing {step:#x}")
+    await env.load_tile_step(step)
+    await env.set_ctrl(tile_en=True)
+    await env.clear_counters()
+    env.set_tiles([tile], check=True, phase=30)
+    env.check_events_partial(expected, since)
+
+    # 7: RUN set by the run that follows
+    await clean_run(env, plan, steps=6)
+    watcher.kill()
+    env.finish()
