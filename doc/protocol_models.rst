@@ -651,6 +651,13 @@ TILE_EN set unless stated otherwise.
      - The event tagged 1 overtakes at the local output, and the event
        tagged 0 is late at tile 1.
 
+Each case runs as a top-level test of the router. M-1 is
+``modes_barrier_once_with_run_held`` and M-3 is ``modes_recovery_order``,
+with ``modes_run_into_flush`` for the stopped barrier it warns of, in
+``mesh_modes``. M-2 is ``reset_in_tile_step_recovery`` in ``mesh_reset``.
+M-4 and M-5 are covered by ``grid_slow_tile`` in ``mesh_grid`` and by
+``mesh_barrier_hold`` in ``mesh_router``.
+
 Running the models
 ==================
 
