@@ -1,0 +1,149 @@
+=================================================
+Phoebe-SNN mesh spike router: verification
+=================================================
+
+.. sectnum::
+
+The router is verified at its own ports, alone and wired into meshes, and
+beside the neuron engine in a two-tile system. Every expected value comes
+from the transaction model ``dv/model/pb_mesh_model.py``, which is written
+from the interface specification (Phoebe-SNN mesh spike router: interface)
+and never from the RTL, or from the neuron engine's model for the system
+test. The suites run under cocotb 2.1 in the simulator of record with the
+bound checkers of ``rtl/chk/pb_mesh_chk.f`` compiled in, from a random start
+state of every register and memory, on a fixed seed per suite.
+
+Testbench
+=========
+
+Model
+-----
+
+The model takes the mesh size, each tile's neuron and record tables and each
+tile's spikes per step, and gives each tile's events per step as a multiset,
+the order of events per source and destination tile, the flits and markers
+each router sends on each link output, and every counter and error flag.
+Its self-tests (``make selftest``) are worked examples of the specification
+and a check of the register map against the C header.
+
+Environments
+------------
+
+The environments and what they stand in for are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Environment
+     - Content
+   * - One router
+     - ``pb_mesh_router`` at the top, with an AXI4-Stream spike source and
+       event sink that stall at random, an APB master, and four link models
+       that act as neighbour routers. Each link model returns credits with
+       the latency of the specification's credit loop, holds flits at
+       random, drives a live level, and checks every flit it receives
+       (fields, mask inside the output's region, marker order, nothing on an
+       edge port or to a receiver that is not live).
+   * - Mesh grid
+     - ``dv/mesh/tb_mesh_grid.sv`` wires ``MESH_X`` by ``MESH_Y`` routers as
+       the specification says, with one reset per router and one tile model
+       per tile. The tile models behave like the neuron engine at its stream
+       and step ports and check its barrier contract with immediate
+       assertions. A link checker on every link checks credits and masks.
+   * - System
+     - ``dv/mesh/tb_mesh_system.sv`` pairs each router with a neuron engine
+       on a 2 by 1 or 2 by 2 mesh. Both blocks are loaded through their own
+       ports, and the spikes and final membranes of every engine are
+       compared bit for bit with the neuron engine's model fed with the
+       events the router model gives.
+
+Checkers
+--------
+
+The bound checkers assert the handshakes of every port and internal
+bundle, the input buffers and credit counters, one grant per output per
+cycle and pops only on the last copy, the hold (no grant to a holding input),
+one marker per output per barrier, the four-phase step handshake and ARMED,
+the APB rules and wait bounds, and at the top the marker order on every link
+output and the event port and the credit bound of every link. A failed
+assertion stops the run.
+
+Suites
+======
+
+The suites of the router are listed below. Each runs in ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Suite
+     - Content
+   * - ``mesh_router``
+     - One router of an 8 by 8 mesh at the centre, the corners and the
+       edges: unicast to each output, every input to every output it may
+       reach, multicast to all five outputs, contention and round robin,
+       barrier holds with marker(S + 1) waiting, a marker at an output with
+       no credit, a record list wrapping at the table end, table accesses
+       in traffic, random runs over many steps with and without stalls,
+       TILE_EN clear, the spike window, neighbours not live and reset in
+       mid-traffic, stray credits, the first cycle after reset on every port
+   * - ``mesh_line``, ``mesh_row``
+     - The same positions and random runs on 1 by 4 and 4 by 1 meshes
+   * - ``mesh_perf``
+     - The performance figures of the specification, each failed if missed
+   * - ``mesh_errors``, ``mesh_errors_small``
+     - Every error with its action, flag and counter, and every PSLVERR case,
+       on 8 by 8 and 3 by 2 meshes
+   * - ``mesh_regs``, ``mesh_regs_small``
+     - Reset values and fields of every register, the table windows and the
+       staging register, a table write meeting a lookup, APB wait states,
+       every counter after a known run, STATUS through a barrier
+   * - ``mesh_grid``, ``mesh_grid4``
+     - Random and multicast traffic, hot destinations, a slow tile with a
+       neighbour a step ahead, throughput across hops, and the idle barrier
+       length, on 3 by 3 and 4 by 4 meshes
+   * - ``mesh_modes``
+     - RUN cleared in a step and in a barrier, STOP, TILE_EN changes and
+       refusals, an unused tile, FLUSH with recovery, one router at another
+       step, the counterexamples of the protocol model
+   * - ``mesh_reset``
+     - Each router reset alone at a corner, an edge and the centre in
+       mid-traffic and inside its tile's step, the recovery procedure, a
+       reset of the whole mesh, and the first cycle after reset
+   * - ``mesh_system``, ``mesh_system4``
+     - Two and four tiles of neuron engine and router, spikes crossing both
+       ways over several steps and across the step wrap
+
+Cover points
+============
+
+The cover point ``mesh.router`` of the one-router suite holds the bins
+below, and ``mesh_cover_report`` fails if one is never hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Bin
+     - Case
+   * - ``head_granted_over_cycles``
+     - A multicast head granted some outputs in one cycle and the rest later
+   * - ``marker_meets_full_output``
+     - A marker requested on an output with no credit
+   * - ``marker_behind_hold``
+     - Marker(S + 1) waiting at a holding input
+   * - ``record_list_wraps``
+     - A record list running from record 4,095 to record 0
+   * - ``multicast_five_outputs``
+     - One head granted to all five outputs in one cycle
+   * - ``contention_N`` to ``contention_L``
+     - Several inputs waiting for the same output, for each output
+
+Not run
+=======
+
+Line and branch coverage and formal proofs of the router are not run yet
+(Phoebe-SNN: known issues, mesh spike router). The mutants of the router's
+units run in ``make mutants``.

@@ -131,7 +131,8 @@ been delivered.
   last barrier.
 
 The specification is in `doc/mesh_interface.rst` (Phoebe-SNN mesh spike
-router: interface) and the microarchitecture in `doc/mesh_design.rst`. The C
+router: interface), the microarchitecture in `doc/mesh_design.rst` and the
+testbench and suites in `doc/mesh_verification.rst`. The C
 register header is `include/pb_mesh_regs.h`. The link and barrier protocol is
 model-checked in Murphi on a 2 by 2 mesh (`make model`, Phoebe-SNN: protocol
 models).
