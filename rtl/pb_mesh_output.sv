@@ -44,8 +44,6 @@ module pb_mesh_output
   logic                         tx_valid_q;
   logic                         tx_valid_next;
   pb_mesh_flit_t                tx_flit_q;
-  logic                         sent_event_q;
-  logic                         sent_marker_q;
 
   // ==========================================================================
   // Live levels and credit input
@@ -121,15 +119,8 @@ module pb_mesh_output
   assign tx_valid_next = send && link_live_in;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tx_valid_q    <= 1'b0;
-      sent_event_q  <= 1'b0;
-      sent_marker_q <= 1'b0;
-    end else begin
-      tx_valid_q    <= tx_valid_next;
-      sent_event_q  <= tx_valid_next && switch_output_flit.kind == FLIT_EVENT;
-      sent_marker_q <= tx_valid_next && switch_output_flit.kind == FLIT_MARKER;
-    end
+    if (!rst_n) tx_valid_q <= 1'b0;
+    else tx_valid_q <= tx_valid_next;
   end
 
   always_ff @(posedge clk) begin
@@ -142,8 +133,9 @@ module pb_mesh_output
   // ==========================================================================
   // Status
   // ==========================================================================
-  assign output_regs_flit = sent_event_q;
-  assign output_regs_marker = sent_marker_q;
+  // The counter pulses are decoded from the output register itself
+  assign output_regs_flit = tx_valid_q && tx_flit_q.kind == FLIT_EVENT;
+  assign output_regs_marker = tx_valid_q && tx_flit_q.kind == FLIT_MARKER;
   assign output_idle = !tx_valid_q
                      && (credit_count_q == CREDIT_W'(LINK_DEPTH) || !live_q || switch_output_edge);
 
