@@ -492,10 +492,11 @@ results, software writes them while no spike that uses them is in flight.
 Ejection
 ========
 
-Flits for the tile itself enter an ejection queue of 4 entries that feeds
-the event port from flops. The queue holds events and markers in arrival
-order. What happens at its head depends on CTRL.TILE_EN, read live rather
-than as sampled at the start of the step.
+Flits for the tile itself enter an ejection queue of 4 entries. An event at
+the head of the queue moves into the event port register, which drives
+``m_axis_evt_tvalid`` and ``m_axis_evt_tdata`` from flops. What happens at the
+head depends on CTRL.TILE_EN, read live rather than as sampled at the start of
+the step.
 
 .. list-table::
    :header-rows: 1
@@ -505,25 +506,28 @@ than as sampled at the start of the step.
      - TILE_EN set
      - TILE_EN clear (sink)
    * - Event
-     - Offered as an event beat (axon, step tag). It leaves on the handshake
-       and counts in CNT_EVENTS_EJECTED.
-     - Discarded, one per cycle, and counted in CNT_EVENTS_SUNK.
-       ``m_axis_evt_tvalid`` stays low.
+     - Moves into the event port register when that register is empty or
+       its beat is taken in the same cycle. The beat counts in
+       CNT_EVENTS_EJECTED on the handshake.
+     - Discarded, one per cycle, and counted in CNT_EVENTS_SUNK, whether or
+       not the event port register holds a beat.
    * - Marker
-     - Consumed without being offered once every event ahead of it has been
-       accepted. The local output then counts as having sent marker(S).
-     - Consumed in the same way, one per cycle.
+     - Consumed when the event port register is empty or its beat is taken
+       in the same cycle, so every event ahead of it has been accepted. The local output then counts as
+       having sent marker(S).
+     - Consumed, one per cycle, whether or not the event port register
+       holds a beat.
 
-A marker whose step differs from S, such as one left in the queue by a STEP
-write, is consumed in the same way but does not count as sent.
+A marker whose step differs from S is consumed in the same way but does not
+count as sent.
 
-A beat that is still waiting for ``m_axis_evt_tready`` when TILE_EN is
-cleared is withdrawn and counted in CNT_EVENTS_SUNK, and one that is waiting
-when CTRL.FLUSH is set is withdrawn without being counted. A tile that no
-longer takes events would otherwise hold back every marker behind the beat
-and stop the barrier of the whole mesh. Because a withdrawn beat breaks the
-AXI4-Stream rules, software clears TILE_EN and sets FLUSH only while the tile
-is not taking part, or is in reset.
+A beat in the event port register stays offered, with its data unchanged,
+until the tile takes it or the router is reset. Neither clearing TILE_EN nor
+setting CTRL.FLUSH withdraws it. With TILE_EN clear, events and markers behind
+a waiting beat are sunk and consumed around it, so a tile whose
+``m_axis_evt_tready`` stays low never holds back the barrier. A beat that the
+tile takes later counts in CNT_EVENTS_EJECTED, and the tile judges its step
+tag by its own window rules. STATUS.EVT_WAITING shows a waiting beat.
 
 Barrier
 =======
@@ -646,14 +650,16 @@ CTRL.FLUSH is a level that empties the router. While it is set:
   its credit, so it takes and discards every flit that reaches it, and each
   discarded flit counts in CNT_DROPPED,
 - no link output sends, and the output registers and the ejection queue
-  empty,
+  empty, while a beat in the event port register stays offered until it is
+  taken (section 6),
 - injection discards its queue, its walk and a pending marker,
 - the seen, sent and hold flags and the marker requests clear.
 
 S, ARMED and the handshake are not changed. STATUS.EMPTY is set when every
-input buffer and input register, every output register, the ejection queue,
-the event port and injection are empty, and the credit counter of every live
-link output that is not an edge output is at 8.
+input buffer and input register, every output register, the ejection queue
+and injection are empty, the event port register is empty or TILE_EN is
+clear, and the credit counter of every live link output that is not an edge
+output is at 8.
 
 Recovery
 --------
@@ -863,10 +869,17 @@ STEP holds the step number.
      - 0
      - Current step number
 
-A STEP write is taken only while CTRL.RUN is clear and STATUS.BUSY is clear.
-It sets S to the written value, sets ARMED and clears the seen, sent and hold
-flags and the marker requests. Otherwise it is refused with PSLVERR and has
-no effect.
+A STEP write is taken only while CTRL.RUN is clear, STATUS.BUSY is clear and
+STATUS.EMPTY is set. It sets S to the written value, sets ARMED and clears the
+seen, sent and hold flags and the marker requests. Otherwise it is refused
+with PSLVERR and has no effect.
+
+The EMPTY condition keeps markers of the old step out of the new barrier. A
+marker still in an input buffer or in the ejection queue would otherwise be
+taken as marker(S) of the written step when the write keeps S, and could
+complete that barrier before its events were delivered. The recovery
+procedure (section 7.6) writes STEP after EMPTY is set, so it is not
+affected.
 
 STOP
 ----
@@ -947,6 +960,10 @@ reads one from the second cycle after reset.
      - LIVE
      - 0
      - Per link port, registered ``link_live_in``
+   * - [21]
+     - EVT_WAITING
+     - 0
+     - A beat in the event port register waits for ``m_axis_evt_tready``
 
 ERROR
 -----
@@ -1183,7 +1200,7 @@ The error cases, where they are detected and their outcomes are listed below.
      - APB
      - Refused whole
      - PSLVERR
-   * - STEP write while RUN or BUSY is set
+   * - STEP write while RUN or BUSY is set, or EMPTY is clear
      - APB
      - Refused
      - PSLVERR

@@ -126,6 +126,8 @@
 #define PB_MESH_STATUS_SENT_MASK            0x0001F000u
 #define PB_MESH_STATUS_LIVE_SHIFT           17
 #define PB_MESH_STATUS_LIVE_MASK            0x001E0000u
+#define PB_MESH_STATUS_EVT_WAITING_SHIFT    21
+#define PB_MESH_STATUS_EVT_WAITING_MASK     0x00200000u
 #define PB_MESH_STATUS_RESET                0x00000041u
 
 /* ERROR, write one to clear */
