@@ -167,16 +167,31 @@ check-tools:
 	done; \
 	exit $$missing
 
-# A target that stops before its closing count still counts as one failure.
-CI_TARGETS := lint selftest test elab coverage formal mutants
-COUNT_LINE := ^([a-z]+: )?[0-9]+ passed, [0-9]+ failed$$
+# The targets run in two lanes side by side, each with JOBS jobs, because
+# coverage and formal need no result of the others. Each target's log is kept
+# and printed in order at the end, and a target that stops before its closing
+# count still counts as one failure.
+CI_LANE_MAIN  := lint selftest elab test mutants
+CI_LANE_SIDE  := coverage formal
+CI_TARGETS    := $(CI_LANE_MAIN) $(CI_LANE_SIDE)
+COUNT_LINE    := ^([a-z]+: )?[0-9]+ passed, [0-9]+ failed$$
+
+CI_LANE = for target in $$1; do \
+              start=$$(date +%s); \
+              $(MAKE) --no-print-directory $$target > build/ci/$$target.log 2>&1; \
+              echo $$? > build/ci/$$target.status; \
+              echo "$$target: done in $$(( $$(date +%s) - start )) s"; \
+          done
 
 .PHONY: ci
 ci:
-	@mkdir -p build/ci; passed=0; failed=0; \
+	@mkdir -p build/ci; rm -f build/ci/*.status; \
+	lane() { $(CI_LANE); }; \
+	lane "$(CI_LANE_MAIN)" & lane "$(CI_LANE_SIDE)" & wait; \
+	passed=0; failed=0; \
 	for target in $(CI_TARGETS); do \
-	    $(MAKE) --no-print-directory $$target 2>&1 | tee build/ci/$$target.log; \
-	    status=$${PIPESTATUS[0]}; \
+	    cat build/ci/$$target.log; \
+	    status=$$(cat build/ci/$$target.status 2>/dev/null || echo 1); \
 	    counts=($$(grep -E '$(COUNT_LINE)' build/ci/$$target.log | tail -n 1 | grep -oE '[0-9]+')); \
 	    counts=($${counts[0]:-0} $${counts[1]:-0}); \
 	    if [ $$status -ne 0 ] && [ $${counts[1]} -eq 0 ]; then counts[1]=1; fi; \

@@ -21,10 +21,14 @@ FORMAL_RUN = rm -rf ../$(FORMAL_DIR)/$$1 ../$(FORMAL_DIR)/$$1_* \
                 done \
              && test $$found -eq 1
 
+# The jobs run side by side, JOBS at a time, each with its log in
+# build/checks, and are reported in the order of FORMAL_JOBS.
 .PHONY: formal
 formal:
-	@$(RUN_CHECK); mkdir -p $(FORMAL_DIR); \
+	@$(RUN_CHECK); mkdir -p $(FORMAL_DIR) build/checks; rm -f build/checks/formal-*.status; \
+	printf '%s\n' $(FORMAL_JOBS) | xargs -P $(JOBS) -I '{}' sh -c \
+	    'cd formal && ( $(FORMAL_RUN) ) > ../build/checks/formal-$$1.run 2>&1; echo $$? > ../build/checks/formal-$$1.status' sh '{}'; \
 	for job in $(FORMAL_JOBS); do \
-	    run_check formal-$$job sh -c 'cd formal && $(FORMAL_RUN)' sh $$job; \
+	    run_check formal-$$job sh -c 'cat build/checks/formal-$$1.run; exit $$(cat build/checks/formal-$$1.status 2>/dev/null || echo 1)' sh $$job; \
 	done; \
 	$(TALLY)
