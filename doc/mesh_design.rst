@@ -298,12 +298,20 @@ The local copy from the switch is registered on entry. The ejection queue
 holds kind, step and axon of 4 flits. When the queue is empty, the registered
 flit goes straight to the head, so an event reaches ``m_axis_evt_tvalid`` two
 cycles after its grant. The marker, event and sink pulses leave from flops one
-cycle after the head is taken. The head is taken when
-the port register is empty or hands its beat over in the cycle. An event then
-loads the port register, or is sunk with TILE_EN clear, and a marker is
-consumed and pulses the barrier. Clearing TILE_EN withdraws a beat that is
-still waiting and counts it as sunk. FLUSH clears the queue and the port
-register and keeps the switch off through the ready flop.
+cycle after the head is taken or the beat is handed over.
+
+With TILE_EN set, the head is taken when the port register is empty or hands
+its beat over in the cycle. An event then loads the port register, and a
+marker is consumed and pulses the barrier, so a marker leaves only after every
+event ahead of it has been accepted. With TILE_EN clear, the head is taken in
+every cycle whatever the port register holds. Events are sunk and markers
+consumed around a waiting beat, so a tile that holds ``m_axis_evt_tready`` low
+cannot stall the barrier.
+
+Only the handshake and reset clear the port register. FLUSH clears the
+incoming register and the queue and keeps the switch off through the ready
+flop, but it leaves a waiting beat on the port. The port register counts in
+the idle flag only while TILE_EN is set.
 
 Registers
 =========

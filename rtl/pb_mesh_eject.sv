@@ -70,7 +70,7 @@ module pb_mesh_eject
   logic                      port_fire;
   logic                      port_free;
   logic                      port_load;
-  logic                      port_withdraw;
+  logic                      port_pending;
 
   logic                      marker_take;
   logic                      event_sink;
@@ -110,12 +110,13 @@ module pb_mesh_eject
   assign head_entry = queue_empty ? incoming_entry_q : queue_head;
   assign head_is_event = head_entry.kind == FLIT_EVENT;
 
-  // Everything ahead of the head has left once the port register is empty or
-  // handing its beat over. The head then loads the register, is sunk or, as a
-  // marker, is consumed.
+  // With TILE_EN set the head waits until the port register is empty or
+  // hands its beat over, so a marker leaves only after the events ahead of
+  // it. With TILE_EN clear the head is sunk or consumed around a waiting beat,
+  // so a tile that holds tready low cannot stall the barrier.
   assign port_fire = port_valid_q && m_axis_evt_tready;
   assign port_free = !port_valid_q || m_axis_evt_tready;
-  assign head_take = head_valid && port_free && !regs_ctrl_flush;
+  assign head_take = head_valid && !regs_ctrl_flush && (port_free || !regs_ctrl_tile_en);
   assign port_load = head_take && head_is_event && regs_ctrl_tile_en;
 
   // ==========================================================================
@@ -166,20 +167,11 @@ module pb_mesh_eject
   // ==========================================================================
   // Event port register
   // ==========================================================================
-  // Clearing TILE_EN withdraws a beat still waiting for tready and counts it
-  // as sunk. Otherwise a tile that stopped taking events would block every
-  // marker behind it and hang the barrier of the whole mesh.
-  assign port_withdraw = port_valid_q && !m_axis_evt_tready && !regs_ctrl_tile_en
-                      && !regs_ctrl_flush;
-
+  // A waiting beat is never withdrawn, whatever TILE_EN and FLUSH do. Only
+  // the handshake or a router reset empties the register.
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      port_valid_q <= 1'b0;
-    end else if (regs_ctrl_flush || port_withdraw) begin
-      port_valid_q <= 1'b0;
-    end else if (port_free) begin
-      port_valid_q <= port_load;
-    end
+    if (!rst_n) port_valid_q <= 1'b0;
+    else if (port_free) port_valid_q <= port_load;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -191,6 +183,10 @@ module pb_mesh_eject
       port_axon_q <= head_entry.axon;
     end
   end
+
+  // A waiting beat keeps the router from being empty only while the tile
+  // takes part
+  assign port_pending = port_valid_q && regs_ctrl_tile_en;
 
   assign m_axis_evt_tvalid = port_valid_q;
   assign m_axis_evt_tdata = pb_mesh_evt_beat_t'{
@@ -205,7 +201,7 @@ module pb_mesh_eject
   // The pulses leave from flops, so the counters and the barrier see them one
   // cycle after the port handshake or the head take.
   assign marker_take = head_take && !head_is_event;
-  assign event_sink = (head_take && head_is_event && !regs_ctrl_tile_en) || port_withdraw;
+  assign event_sink = head_take && head_is_event && !regs_ctrl_tile_en;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -228,6 +224,6 @@ module pb_mesh_eject
   assign eject_barrier_marker_step = marker_step_q;
   assign eject_regs_event          = event_pulse_q;
   assign eject_regs_sink           = sink_pulse_q;
-  assign eject_idle                = !incoming_valid_q && queue_empty && !port_valid_q;
+  assign eject_idle                = !incoming_valid_q && queue_empty && !port_pending;
 
 endmodule

@@ -23,6 +23,7 @@ bind pb_mesh_eject pb_mesh_eject_chk u_pb_mesh_eject_chk (
     .queue_push               (queue_push),
     .queue_pop                (queue_pop),
     .port_fire                (port_fire),
+    .port_load                (port_load),
     .marker_take              (marker_take),
     .event_sink               (event_sink)
 );

@@ -36,13 +36,13 @@ module pb_mesh_eject_chk
     input logic              queue_push,
     input logic              queue_pop,
     input logic              port_fire,
+    input logic              port_load,
     input logic              marker_take,
     input logic              event_sink
 );
 
-  // The incoming register and the port register hold one entry each beyond
-  // the queue
-  localparam int unsigned HeldDepth = EJECT_DEPTH + 2;
+  // The incoming register holds one entry beyond the queue
+  localparam int unsigned HeldDepth = EJECT_DEPTH + 1;
   localparam int unsigned HeldW = $clog2(HeldDepth + 1);
 
   typedef struct packed {
@@ -103,29 +103,34 @@ module pb_mesh_eject_chk
   // ==========================================================================
   // Order of what leaves
   // ==========================================================================
-  // Shadow of the incoming register, the queue and the port register. An
-  // event beat, a marker and a sunk event leave from the front, the beat first
-  // when two leave together. The incoming flit is placed behind the held ones
-  // before the front is read.
-  held_entry_t                    held_q           [  HeldDepth];
-  held_entry_t                    held_view        [HeldDepth+1];
-  logic              [ HeldW-1:0] held_count_q;
-  pb_mesh_kind_e                  held_second_kind;
-  logic              [STEP_W-1:0] held_second_step;
-  held_entry_t                    incoming;
-  logic              [ HeldW-1:0] held_leave;
-  logic                           held_push;
-  logic              [ HeldW-1:0] held_count_next;
-  pb_mesh_evt_beat_t              port_beat;
+  // Shadow of the incoming register and the queue, and of the port register
+  // beside them. The head leaves from the front into the port register, to
+  // the sink or to the barrier, one entry a cycle. The incoming flit is placed
+  // behind the held ones before the front is read.
+  held_entry_t                   held_q          [  HeldDepth];
+  held_entry_t                   held_view       [HeldDepth+1];
+  logic              [HeldW-1:0] held_count_q;
+  held_entry_t                   incoming;
+  held_entry_t                   front;
+  logic                          front_valid;
+  logic                          held_leave;
+  logic                          held_push;
+  logic              [HeldW-1:0] held_count_next;
+  held_entry_t                   port_entry_q;
+  logic                          port_open;
+  pb_mesh_evt_beat_t             port_beat;
 
   assign incoming = '{
           kind: switch_eject_flit.kind,
           step: switch_eject_flit.step,
           axon: switch_eject_flit.axon
       };
-  assign held_leave = HeldW'(port_fire) + HeldW'(marker_take || event_sink);
+  assign front = held_q[0];
+  assign front_valid = held_count_q != '0;
+  assign held_leave = port_load || marker_take || event_sink;
   assign held_push = switch_eject_valid && !regs_ctrl_flush;
-  assign held_count_next = held_count_q + HeldW'(held_push) - held_leave;
+  assign held_count_next = held_count_q + HeldW'(held_push) - HeldW'(held_leave);
+  assign port_open = !m_axis_evt_tvalid || m_axis_evt_tready;
   assign port_beat = m_axis_evt_tdata;
 
   always_comb begin
@@ -134,9 +139,6 @@ module pb_mesh_eject_chk
       if (HeldW'(i) == held_count_q) held_view[i] = incoming;
     end
   end
-
-  assign held_second_kind = port_fire ? held_view[1].kind : held_view[0].kind;
-  assign held_second_step = port_fire ? held_view[1].step : held_view[0].step;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -150,34 +152,39 @@ module pb_mesh_eject_chk
 
   always_ff @(posedge clk) begin
     for (int unsigned i = 0; i < HeldDepth; i++) begin
-      if (i + 32'(held_leave) <= HeldDepth) held_q[i] <= held_view[i+32'(held_leave)];
+      held_q[i] <= held_view[i+32'(held_leave)];
     end
   end
 
-  a_leave_within_held :
-  assert property (held_leave <= held_count_q);
+  always_ff @(posedge clk) begin
+    if (port_load) port_entry_q <= front;
+  end
 
-  a_fire_from_port :
-  assert property (port_fire |-> held_count_q != '0);
+  a_leave_within_held :
+  assert property (held_leave |-> front_valid);
 
   a_held_within_depth :
   assert property (held_count_q <= HeldW'(HeldDepth));
 
-  a_event_in_order :
-  assert property (port_fire |-> held_q[0].kind == FLIT_EVENT
-      && port_beat.tag == held_q[0].step && port_beat.axon == held_q[0].axon);
+  a_one_leaves :
+  assert property ($onehot0({port_load, marker_take, event_sink}));
 
-  a_marker_in_order :
-  assert property (marker_take |-> held_second_kind == FLIT_MARKER);
+  // With TILE_EN set the head waits for the port register
+  a_load_rule :
+  assert property (port_load == (front_valid && front.kind == FLIT_EVENT && regs_ctrl_tile_en
+      && !regs_ctrl_flush && port_open));
 
-  a_sink_in_order :
-  assert property (event_sink |-> held_second_kind == FLIT_EVENT);
+  a_marker_rule :
+  assert property (marker_take == (front_valid && front.kind == FLIT_MARKER && !regs_ctrl_flush
+      && (port_open || !regs_ctrl_tile_en)));
 
-  a_marker_or_sink :
-  assert property (!(marker_take && event_sink));
+  // With TILE_EN clear the head goes around a waiting beat
+  a_sink_rule :
+  assert property (event_sink == (front_valid && front.kind == FLIT_EVENT && !regs_ctrl_tile_en
+      && !regs_ctrl_flush));
 
   a_idle_when_empty :
-  assert property (eject_idle == (held_count_q == '0));
+  assert property (eject_idle == (!front_valid && !(m_axis_evt_tvalid && regs_ctrl_tile_en)));
 
   // ==========================================================================
   // Status pulses
@@ -194,10 +201,7 @@ module pb_mesh_eject_chk
   assert property (!after_reset_q |-> eject_barrier_marker == $past(marker_take));
 
   a_marker_step :
-  assert property (marker_take |=> eject_barrier_marker_step == $past(held_second_step));
-
-  a_no_pulse_in_flush :
-  assert property (regs_ctrl_flush |-> !marker_take && !event_sink);
+  assert property (marker_take |=> eject_barrier_marker_step == $past(front.step));
 
   // ==========================================================================
   // Rate and latency
@@ -205,33 +209,53 @@ module pb_mesh_eject_chk
   // An event behind a taken beat follows in the next cycle, and an event
   // granted into an empty ejection reaches tvalid two cycles later
   a_no_bubble :
-  assert property (port_fire && held_count_q > HeldW'(1) && held_q[1].kind == FLIT_EVENT
+  assert property (port_fire && front_valid && front.kind == FLIT_EVENT
       && regs_ctrl_tile_en && !regs_ctrl_flush |=> m_axis_evt_tvalid);
 
   a_bypass :
-  assert property (switch_eject_valid && held_count_q == '0 && incoming.kind == FLIT_EVENT
-      && !regs_ctrl_flush ##1 regs_ctrl_tile_en && !regs_ctrl_flush |=> m_axis_evt_tvalid);
+  assert property (switch_eject_valid && !front_valid && incoming.kind == FLIT_EVENT
+      && !regs_ctrl_flush ##1 regs_ctrl_tile_en && !regs_ctrl_flush && port_open
+      |=> m_axis_evt_tvalid);
 
   // ==========================================================================
   // Event port
   // ==========================================================================
   a_beat_stable :
-  assert property (m_axis_evt_tvalid && !m_axis_evt_tready && regs_ctrl_tile_en && !regs_ctrl_flush
-      |=> m_axis_evt_tvalid && $stable(
+  assert property (m_axis_evt_tvalid && !m_axis_evt_tready |=> m_axis_evt_tvalid && $stable(
       m_axis_evt_tdata
   ));
 
+  a_port_next :
+  assert property (!after_reset_q |-> m_axis_evt_tvalid == $past(
+      port_load || (m_axis_evt_tvalid && !m_axis_evt_tready)
+  ));
+
+  a_beat_in_order :
+  assert property (m_axis_evt_tvalid |-> port_entry_q.kind == FLIT_EVENT
+      && port_beat.tag == port_entry_q.step && port_beat.axon == port_entry_q.axon);
+
   a_reserved_zero :
   assert property (m_axis_evt_tvalid |-> port_beat.reserved == '0);
-
-  a_low_without_tile :
-  assert property (!regs_ctrl_tile_en || regs_ctrl_flush |=> !m_axis_evt_tvalid);
 
   a_fire_is_handshake :
   assert property (port_fire == (m_axis_evt_tvalid && m_axis_evt_tready));
 
   a_flush_empties :
-  assert property (regs_ctrl_flush |=> eject_idle);
+  assert property (regs_ctrl_flush |=> !front_valid);
+
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+  c_wait_tile_en_clears :
+  cover property (m_axis_evt_tvalid && !m_axis_evt_tready && $fell(regs_ctrl_tile_en));
+  c_wait_flush_sets :
+  cover property (m_axis_evt_tvalid && !m_axis_evt_tready && $rose(regs_ctrl_flush));
+  c_marker_around_wait :
+  cover property (marker_take && m_axis_evt_tvalid && !m_axis_evt_tready);
+  c_sink_around_wait :
+  cover property (event_sink && m_axis_evt_tvalid && !m_axis_evt_tready);
+  c_taken_without_tile :
+  cover property (port_fire && !regs_ctrl_tile_en);
 
 endmodule
 // verilator lint_on SYNCASYNCNET

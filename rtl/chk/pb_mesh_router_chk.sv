@@ -92,6 +92,7 @@ module pb_mesh_router_chk
   logic              [NUM_LINKS-1:0][STEP_W-1:0] rx_step_q;
   logic              [NUM_LINKS-1:0]             rx_out_of_step;
   logic              [   STEP_W-1:0]             port_step_q;
+  logic                                          port_held_q;
   // The axon is not part of the order
   /* verilator lint_off UNUSEDSIGNAL */
   pb_mesh_evt_beat_t                             port_beat;
@@ -144,6 +145,11 @@ module pb_mesh_router_chk
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) port_held_q <= 1'b0;
+    else port_held_q <= m_axis_evt_tvalid && !m_axis_evt_tready;
+  end
+
   for (genvar l = 0; l < NUM_LINKS; l++) begin : g_order
     a_link_step_order :
     assert property (order_on_q && link_tx_valid[l] |-> link_tx_flit[l].step == link_step_q[l]);
@@ -153,11 +159,10 @@ module pb_mesh_router_chk
         |-> link_tx_flit[l].mask == '0 && link_tx_flit[l].axon == '0);
   end
 
-  // A beat taken with a marker behind it is checked against the step before
-  // the marker
+  // A beat is checked in its first cycle on the port. A marker behind it can
+  // be consumed around it later, while TILE_EN is clear.
   a_port_step_order :
-  assert property (order_on_q && m_axis_evt_tvalid && m_axis_evt_tready
-      |-> port_beat.tag == port_step_q);
+  assert property (order_on_q && m_axis_evt_tvalid && !port_held_q |-> port_beat.tag == port_step_q);
 
   // ==========================================================================
   // Credits
@@ -203,13 +208,15 @@ module pb_mesh_router_chk
   // Event port
   // ==========================================================================
   a_beat_stable :
-  assert property (m_axis_evt_tvalid && !m_axis_evt_tready && regs_ctrl_tile_en && !regs_ctrl_flush
-      |=> m_axis_evt_tvalid && $stable(
+  assert property (m_axis_evt_tvalid && !m_axis_evt_tready |=> m_axis_evt_tvalid && $stable(
       m_axis_evt_tdata
   ));
 
-  a_low_without_tile :
-  assert property (!regs_ctrl_tile_en || regs_ctrl_flush |=> !m_axis_evt_tvalid);
+  // A new beat is loaded only while the tile takes part
+  a_new_beat_with_tile :
+  assert property (m_axis_evt_tvalid && !port_held_q |-> $past(
+      regs_ctrl_tile_en && !regs_ctrl_flush
+  ));
 
   a_reserved_zero :
   assert property (m_axis_evt_tvalid |-> port_beat.reserved == '0);
