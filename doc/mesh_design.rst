@@ -139,7 +139,8 @@ below by the pair of units they join.
      - STOP, the taken STEP write as a pulse, and status levels and pulses
    * - Units to registers
      - ``*_regs_*``, ``*_idle``
-     - Counter and error pulses, registered at the source, and idle flags
+     - Counter and error pulses, registered at the source, idle flags and
+       the valid level of the event port register
 
 The idle flags of injection, the five inputs, the four outputs and ejection
 are ANDed at the top into ``router_regs_empty``, which the registers sample
@@ -310,8 +311,9 @@ cannot stall the barrier.
 
 Only the handshake and reset clear the port register. FLUSH clears the
 incoming register and the queue and keeps the switch off through the ready
-flop, but it leaves a waiting beat on the port. The port register counts in
-the idle flag only while TILE_EN is set.
+flop, but it leaves a waiting beat on the port. The valid flop of the port
+register is STATUS.EVT_WAITING, and it counts in the idle flag only while
+TILE_EN is set.
 
 Registers
 =========

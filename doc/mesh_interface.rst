@@ -963,7 +963,8 @@ reads one from the second cycle after reset.
    * - [21]
      - EVT_WAITING
      - 0
-     - A beat in the event port register waits for ``m_axis_evt_tready``
+     - Level of ``m_axis_evt_tvalid``, set while a beat in the event port
+       register waits for ``m_axis_evt_tready``
 
 ERROR
 -----

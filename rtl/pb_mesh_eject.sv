@@ -28,6 +28,7 @@ module pb_mesh_eject
     output logic [STEP_W-1:0] eject_barrier_marker_step,
     output logic              eject_regs_event,
     output logic              eject_regs_sink,
+    output logic              eject_regs_evt_waiting,
     output logic              eject_idle
 );
 
@@ -224,6 +225,7 @@ module pb_mesh_eject
   assign eject_barrier_marker_step = marker_step_q;
   assign eject_regs_event          = event_pulse_q;
   assign eject_regs_sink           = sink_pulse_q;
+  assign eject_regs_evt_waiting    = port_valid_q;
   assign eject_idle                = !incoming_valid_q && queue_empty && !port_pending;
 
 endmodule

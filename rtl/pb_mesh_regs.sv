@@ -77,7 +77,8 @@ module pb_mesh_regs
     input logic [NUM_LINKS-1:0] output_regs_flit,
     input logic [NUM_LINKS-1:0] output_regs_marker,
     input logic                 eject_regs_event,
-    input logic                 eject_regs_sink
+    input logic                 eject_regs_sink,
+    input logic                 eject_regs_evt_waiting
 );
 
   // ==========================================================================
@@ -137,6 +138,7 @@ module pb_mesh_regs
   } stop_t;
 
   typedef struct packed {
+    logic                 evt_waiting;
     logic [NUM_LINKS-1:0] live;
     logic [NUM_PORTS-1:0] sent;
     logic [NUM_PORTS-1:0] seen;
@@ -529,6 +531,7 @@ module pb_mesh_regs
   // S and ARMED are loaded one cycle after the pulse of a taken STEP write,
   // so a read set up in the pulse cycle takes the written values.
   always_comb begin
+    status.evt_waiting    = eject_regs_evt_waiting;
     status.live           = router_regs_live;
     status.sent           = barrier_regs_sent;
     status.seen           = input_barrier_seen;

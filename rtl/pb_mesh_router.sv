@@ -133,6 +133,7 @@ module pb_mesh_router
   logic          [      STEP_W-1:0]                 eject_barrier_marker_step;
   logic                                             eject_regs_event;
   logic                                             eject_regs_sink;
+  logic                                             eject_regs_evt_waiting;
   logic                                             eject_idle;
 
   // ==========================================================================
@@ -315,6 +316,7 @@ module pb_mesh_router
       .eject_barrier_marker_step(eject_barrier_marker_step),
       .eject_regs_event         (eject_regs_event),
       .eject_regs_sink          (eject_regs_sink),
+      .eject_regs_evt_waiting   (eject_regs_evt_waiting),
       .eject_idle               (eject_idle)
   );
 
@@ -420,7 +422,8 @@ module pb_mesh_router
       .output_regs_flit              (output_regs_flit),
       .output_regs_marker            (output_regs_marker),
       .eject_regs_event              (eject_regs_event),
-      .eject_regs_sink               (eject_regs_sink)
+      .eject_regs_sink               (eject_regs_sink),
+      .eject_regs_evt_waiting        (eject_regs_evt_waiting)
   );
 
 endmodule

@@ -29,6 +29,7 @@ module pb_mesh_eject_chk
     input logic [STEP_W-1:0] eject_barrier_marker_step,
     input logic              eject_regs_event,
     input logic              eject_regs_sink,
+    input logic              eject_regs_evt_waiting,
     input logic              eject_idle,
 
     input logic              incoming_valid_q,
@@ -202,6 +203,9 @@ module pb_mesh_eject_chk
 
   a_marker_step :
   assert property (marker_take |=> eject_barrier_marker_step == $past(front.step));
+
+  a_waiting_level :
+  assert property (eject_regs_evt_waiting == m_axis_evt_tvalid);
 
   // ==========================================================================
   // Rate and latency

@@ -28,6 +28,7 @@ module pb_mesh_regs_chk
     input logic regs_ctrl_flush,
     input logic regs_barrier_step_write,
     input logic barrier_regs_busy,
+    input logic eject_regs_evt_waiting,
 
     // Table access
     input logic                    regs_inject_req,
@@ -46,6 +47,7 @@ module pb_mesh_regs_chk
   localparam int unsigned WordW = APB_ADDR_W - 2;
   localparam int unsigned WordCtrl = 'h00 >> 2;
   localparam int unsigned WordStep = 'h04 >> 2;
+  localparam int unsigned WordStatus = 'h0C >> 2;
   localparam int unsigned WordConfig = 'h14 >> 2;
   localparam int unsigned WordCntFirst = 'h20 >> 2;
   localparam int unsigned WordCntLast = 'h4C >> 2;
@@ -94,6 +96,8 @@ module pb_mesh_regs_chk
   logic       ctrl_refused_q;
   logic       step_refused_q;
   logic       step_write_q;
+  logic       status_read_q;
+  logic       waiting_q;
   logic [1:0] grants_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -104,6 +108,8 @@ module pb_mesh_regs_chk
       ctrl_refused_q <= 1'b0;
       step_refused_q <= 1'b0;
       step_write_q   <= 1'b0;
+      status_read_q  <= 1'b0;
+      waiting_q      <= 1'b0;
       grants_q       <= '0;
     end else begin
       if (setup) begin
@@ -113,6 +119,8 @@ module pb_mesh_regs_chk
         ctrl_refused_q <= ctrl_refused;
         step_refused_q <= step_refused;
         step_write_q   <= s_apb_pwrite && 32'(word) == WordStep;
+        status_read_q  <= !s_apb_pwrite && 32'(word) == WordStatus;
+        waiting_q      <= eject_regs_evt_waiting;
         grants_q       <= '0;
       end else begin
         if (done) setup_seen_q <= 1'b0;
@@ -225,6 +233,9 @@ module pb_mesh_regs_chk
   ) && !$past(
       barrier_regs_busy, 2
   ));
+
+  a_status_evt_waiting :
+  assert property (done && setup_seen_q && status_read_q |-> s_apb_prdata[21] == waiting_q);
 
   a_step_pulse_single :
   assert property (regs_barrier_step_write |=> !regs_barrier_step_write);
