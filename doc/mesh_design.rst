@@ -326,10 +326,18 @@ staging register, the error flags and the counters, and builds
 STATUS and CONFIG from the unit levels, the straps and the parameters. A
 table window access becomes one request to injection and completes once its
 grant, and for a read its read data, have come back. A CTRL write that would
-change TILE_EN and a STEP write are checked against RUN and
-``barrier_regs_busy`` before the write and refused with PSLVERR. A taken STEP
-write reaches the barrier as ``regs_barrier_step_write`` with its data.
-Every counter adds the number of its pulses in the cycle.
+change TILE_EN is checked against RUN and ``barrier_regs_busy``, and a STEP
+write against both and ``router_regs_empty``. The check is made in the setup
+phase and a refused write answers PSLVERR. A taken STEP write reaches the
+barrier as ``regs_barrier_step_write`` with its data, two cycles after its
+setup phase. Every counter adds the number of its pulses in the cycle.
+
+The STEP check uses ``router_regs_empty`` live, as the STATUS read of the same
+setup phase does. A copy registered one cycle earlier would accept a write set
+up just after a step start with TILE_EN clear, while the marker requested by
+that start is already pending in injection. EMPTY reaches PRDATA through
+the read multiplexer in the same cycle already, so the refusal adds no longer
+path.
 
 Macros
 ======

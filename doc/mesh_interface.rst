@@ -872,7 +872,8 @@ STEP holds the step number.
 A STEP write is taken only while CTRL.RUN is clear, STATUS.BUSY is clear and
 STATUS.EMPTY is set. It sets S to the written value, sets ARMED and clears the
 seen, sent and hold flags and the marker requests. Otherwise it is refused
-with PSLVERR and has no effect.
+with PSLVERR and has no effect. RUN, BUSY and EMPTY are taken in the setup
+phase of the write, as a STATUS read with the same setup phase returns them.
 
 The EMPTY condition keeps markers of the old step out of the new barrier. A
 marker still in an input buffer or in the ejection queue would otherwise be

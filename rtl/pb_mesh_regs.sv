@@ -211,15 +211,20 @@ module pb_mesh_regs
   // Mask writes only fill the staging register
   assign setup_table = setup_neuron || (setup_record && (!s_apb_pwrite || setup_part == PART_AXON));
 
-  // A TILE_EN change or a STEP write is refused while RUN or BUSY is set.
-  // BUSY cannot rise while RUN is clear, so the setup-phase decision holds.
+  // A TILE_EN change is refused while RUN or BUSY is set, and a STEP write
+  // also while EMPTY is clear. BUSY cannot rise while RUN is clear, so the
+  // setup-phase decision holds.
+  //
+  // EMPTY is used live, as a STATUS read with the same setup phase returns it.
+  // A copy registered one cycle earlier would miss a marker requested by a
+  // step that starts in the cycle before a write that clears RUN.
   always_comb begin
     setup_refused = 1'b0;
     if (setup_write && setup_word == RegCtrl) begin
       setup_refused = setup_ctrl.tile_en != regs_ctrl_tile_en && (regs_ctrl_run || barrier_regs_busy);
     end
     if (setup_write && setup_word == RegStep) begin
-      setup_refused = regs_ctrl_run || barrier_regs_busy;
+      setup_refused = regs_ctrl_run || barrier_regs_busy || !router_regs_empty;
     end
   end
 

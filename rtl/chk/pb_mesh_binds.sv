@@ -170,6 +170,7 @@ bind pb_mesh_regs pb_mesh_regs_chk #(
     .regs_ctrl_flush        (regs_ctrl_flush),
     .regs_barrier_step_write(regs_barrier_step_write),
     .barrier_regs_busy      (barrier_regs_busy),
+    .router_regs_empty      (router_regs_empty),
     .eject_regs_evt_waiting (eject_regs_evt_waiting),
     .regs_inject_req        (regs_inject_req),
     .regs_inject_we         (regs_inject_we),

@@ -28,6 +28,7 @@ module pb_mesh_regs_chk
     input logic regs_ctrl_flush,
     input logic regs_barrier_step_write,
     input logic barrier_regs_busy,
+    input logic router_regs_empty,
     input logic eject_regs_evt_waiting,
 
     // Table access
@@ -88,7 +89,7 @@ module pb_mesh_regs_chk
   assign ctrl_refused = s_apb_pwrite && 32'(word) == WordCtrl
       && s_apb_pwdata[1] != regs_ctrl_tile_en && (regs_ctrl_run || barrier_regs_busy);
   assign step_refused = s_apb_pwrite && 32'(word) == WordStep
-      && (regs_ctrl_run || barrier_regs_busy);
+      && (regs_ctrl_run || barrier_regs_busy || !router_regs_empty);
 
   logic       setup_seen_q;
   logic       table_q;
@@ -97,6 +98,7 @@ module pb_mesh_regs_chk
   logic       step_refused_q;
   logic       step_write_q;
   logic       status_read_q;
+  logic       empty_q;
   logic       waiting_q;
   logic [1:0] grants_q;
 
@@ -109,6 +111,7 @@ module pb_mesh_regs_chk
       step_refused_q <= 1'b0;
       step_write_q   <= 1'b0;
       status_read_q  <= 1'b0;
+      empty_q        <= 1'b0;
       waiting_q      <= 1'b0;
       grants_q       <= '0;
     end else begin
@@ -120,6 +123,7 @@ module pb_mesh_regs_chk
         step_refused_q <= step_refused;
         step_write_q   <= s_apb_pwrite && 32'(word) == WordStep;
         status_read_q  <= !s_apb_pwrite && 32'(word) == WordStatus;
+        empty_q        <= router_regs_empty;
         waiting_q      <= eject_regs_evt_waiting;
         grants_q       <= '0;
       end else begin
@@ -225,6 +229,8 @@ module pb_mesh_regs_chk
   assert property (done && setup_seen_q && step_write_q && !s_apb_pslverr |=>
       regs_barrier_step_write);
 
+  // EMPTY is taken in the setup phase, like RUN and BUSY, and is the value a
+  // STATUS read with the same setup phase returns
   a_step_pulse_when_idle :
   assert property ($past(
       rst_n, 2
@@ -232,7 +238,15 @@ module pb_mesh_regs_chk
       regs_ctrl_run
   ) && !$past(
       barrier_regs_busy, 2
+  ) && $past(
+      router_regs_empty, 2
   ));
+
+  a_step_refused_not_empty :
+  assert property (done && setup_seen_q && step_write_q && !empty_q |-> s_apb_pslverr);
+
+  a_status_empty :
+  assert property (done && setup_seen_q && status_read_q |-> s_apb_prdata[6] == empty_q);
 
   a_status_evt_waiting :
   assert property (done && setup_seen_q && status_read_q |-> s_apb_prdata[21] == waiting_q);
