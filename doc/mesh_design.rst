@@ -139,7 +139,8 @@ below by the pair of units they join.
      - STOP, the taken STEP write as a pulse, and status levels and pulses
    * - Units to registers
      - ``*_regs_*``, ``*_idle``
-     - Counter and error pulses, registered at the source, and idle flags
+     - Counter and error pulses, registered at the source, idle flags and
+       the valid level of the event port register
 
 The idle flags of injection, the five inputs, the four outputs and ejection
 are ANDed at the top into ``router_regs_empty``, which the registers sample
@@ -298,12 +299,21 @@ The local copy from the switch is registered on entry. The ejection queue
 holds kind, step and axon of 4 flits. When the queue is empty, the registered
 flit goes straight to the head, so an event reaches ``m_axis_evt_tvalid`` two
 cycles after its grant. The marker, event and sink pulses leave from flops one
-cycle after the head is taken. The head is taken when
-the port register is empty or hands its beat over in the cycle. An event then
-loads the port register, or is sunk with TILE_EN clear, and a marker is
-consumed and pulses the barrier. Clearing TILE_EN withdraws a beat that is
-still waiting and counts it as sunk. FLUSH clears the queue and the port
-register and keeps the switch off through the ready flop.
+cycle after the head is taken or the beat is handed over.
+
+With TILE_EN set, the head is taken when the port register is empty or hands
+its beat over in the cycle. An event then loads the port register, and a
+marker is consumed and pulses the barrier, so a marker leaves only after every
+event ahead of it has been accepted. With TILE_EN clear, the head is taken in
+every cycle whatever the port register holds. Events are sunk and markers
+consumed around a waiting beat, so a tile that holds ``m_axis_evt_tready`` low
+cannot stall the barrier.
+
+Only the handshake and reset clear the port register. FLUSH clears the
+incoming register and the queue and keeps the switch off through the ready
+flop, but it leaves a waiting beat on the port. The valid flop of the port
+register is STATUS.EVT_WAITING, and it counts in the idle flag only while
+TILE_EN is set.
 
 Registers
 =========
@@ -316,10 +326,18 @@ staging register, the error flags and the counters, and builds
 STATUS and CONFIG from the unit levels, the straps and the parameters. A
 table window access becomes one request to injection and completes once its
 grant, and for a read its read data, have come back. A CTRL write that would
-change TILE_EN and a STEP write are checked against RUN and
-``barrier_regs_busy`` before the write and refused with PSLVERR. A taken STEP
-write reaches the barrier as ``regs_barrier_step_write`` with its data.
-Every counter adds the number of its pulses in the cycle.
+change TILE_EN is checked against RUN and ``barrier_regs_busy``, and a STEP
+write against both and ``router_regs_empty``. The check is made in the setup
+phase and a refused write answers PSLVERR. A taken STEP write reaches the
+barrier as ``regs_barrier_step_write`` with its data, two cycles after its
+setup phase. Every counter adds the number of its pulses in the cycle.
+
+The STEP check uses ``router_regs_empty`` live, as the STATUS read of the same
+setup phase does. A copy registered one cycle earlier would accept a write set
+up just after a step start with TILE_EN clear, while the marker requested by
+that start is already pending in injection. EMPTY reaches PRDATA through
+the read multiplexer in the same cycle already, so the refusal adds no longer
+path.
 
 Macros
 ======

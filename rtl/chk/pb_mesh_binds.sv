@@ -17,12 +17,14 @@ bind pb_mesh_eject pb_mesh_eject_chk u_pb_mesh_eject_chk (
     .eject_barrier_marker_step(eject_barrier_marker_step),
     .eject_regs_event         (eject_regs_event),
     .eject_regs_sink          (eject_regs_sink),
+    .eject_regs_evt_waiting   (eject_regs_evt_waiting),
     .eject_idle               (eject_idle),
     .incoming_valid_q         (incoming_valid_q),
     .queue_count_q            (queue_count_q),
     .queue_push               (queue_push),
     .queue_pop                (queue_pop),
     .port_fire                (port_fire),
+    .port_load                (port_load),
     .marker_take              (marker_take),
     .event_sink               (event_sink)
 );
@@ -168,6 +170,8 @@ bind pb_mesh_regs pb_mesh_regs_chk #(
     .regs_ctrl_flush        (regs_ctrl_flush),
     .regs_barrier_step_write(regs_barrier_step_write),
     .barrier_regs_busy      (barrier_regs_busy),
+    .router_regs_empty      (router_regs_empty),
+    .eject_regs_evt_waiting (eject_regs_evt_waiting),
     .regs_inject_req        (regs_inject_req),
     .regs_inject_we         (regs_inject_we),
     .regs_inject_record     (regs_inject_record),

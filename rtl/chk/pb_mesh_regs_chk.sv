@@ -28,6 +28,8 @@ module pb_mesh_regs_chk
     input logic regs_ctrl_flush,
     input logic regs_barrier_step_write,
     input logic barrier_regs_busy,
+    input logic router_regs_empty,
+    input logic eject_regs_evt_waiting,
 
     // Table access
     input logic                    regs_inject_req,
@@ -46,6 +48,7 @@ module pb_mesh_regs_chk
   localparam int unsigned WordW = APB_ADDR_W - 2;
   localparam int unsigned WordCtrl = 'h00 >> 2;
   localparam int unsigned WordStep = 'h04 >> 2;
+  localparam int unsigned WordStatus = 'h0C >> 2;
   localparam int unsigned WordConfig = 'h14 >> 2;
   localparam int unsigned WordCntFirst = 'h20 >> 2;
   localparam int unsigned WordCntLast = 'h4C >> 2;
@@ -86,7 +89,7 @@ module pb_mesh_regs_chk
   assign ctrl_refused = s_apb_pwrite && 32'(word) == WordCtrl
       && s_apb_pwdata[1] != regs_ctrl_tile_en && (regs_ctrl_run || barrier_regs_busy);
   assign step_refused = s_apb_pwrite && 32'(word) == WordStep
-      && (regs_ctrl_run || barrier_regs_busy);
+      && (regs_ctrl_run || barrier_regs_busy || !router_regs_empty);
 
   logic       setup_seen_q;
   logic       table_q;
@@ -94,6 +97,9 @@ module pb_mesh_regs_chk
   logic       ctrl_refused_q;
   logic       step_refused_q;
   logic       step_write_q;
+  logic       status_read_q;
+  logic       empty_q;
+  logic       waiting_q;
   logic [1:0] grants_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -104,6 +110,9 @@ module pb_mesh_regs_chk
       ctrl_refused_q <= 1'b0;
       step_refused_q <= 1'b0;
       step_write_q   <= 1'b0;
+      status_read_q  <= 1'b0;
+      empty_q        <= 1'b0;
+      waiting_q      <= 1'b0;
       grants_q       <= '0;
     end else begin
       if (setup) begin
@@ -113,6 +122,9 @@ module pb_mesh_regs_chk
         ctrl_refused_q <= ctrl_refused;
         step_refused_q <= step_refused;
         step_write_q   <= s_apb_pwrite && 32'(word) == WordStep;
+        status_read_q  <= !s_apb_pwrite && 32'(word) == WordStatus;
+        empty_q        <= router_regs_empty;
+        waiting_q      <= eject_regs_evt_waiting;
         grants_q       <= '0;
       end else begin
         if (done) setup_seen_q <= 1'b0;
@@ -217,6 +229,8 @@ module pb_mesh_regs_chk
   assert property (done && setup_seen_q && step_write_q && !s_apb_pslverr |=>
       regs_barrier_step_write);
 
+  // EMPTY is taken in the setup phase, like RUN and BUSY, and is the value a
+  // STATUS read with the same setup phase returns
   a_step_pulse_when_idle :
   assert property ($past(
       rst_n, 2
@@ -224,7 +238,18 @@ module pb_mesh_regs_chk
       regs_ctrl_run
   ) && !$past(
       barrier_regs_busy, 2
+  ) && $past(
+      router_regs_empty, 2
   ));
+
+  a_step_refused_not_empty :
+  assert property (done && setup_seen_q && step_write_q && !empty_q |-> s_apb_pslverr);
+
+  a_status_empty :
+  assert property (done && setup_seen_q && status_read_q |-> s_apb_prdata[6] == empty_q);
+
+  a_status_evt_waiting :
+  assert property (done && setup_seen_q && status_read_q |-> s_apb_prdata[21] == waiting_q);
 
   a_step_pulse_single :
   assert property (regs_barrier_step_write |=> !regs_barrier_step_write);
