@@ -2,7 +2,7 @@
 # pb_mesh_model.py : transaction model of the mesh spike router
 # ============================================================================
 
-from collections import Counter
+from collections import Counter, deque
 from dataclasses import dataclass, field
 
 # ============================================================================
@@ -283,6 +283,65 @@ def expand_spike(neurons, records, neuron, step, mesh_x, mesh_y):
 
 
 # ============================================================================
+# Ejection, cycle by cycle
+# ============================================================================
+class Ejection:
+    """Ejection queue and event port register of one router."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.queue = deque()
+        self.beat = None
+        self.ejected = 0
+        self.sunk = 0
+
+    @property
+    def full(self):
+        return len(self.queue) >= EJECT_DEPTH
+
+    @property
+    def evt_waiting(self):
+        return self.beat is not None
+
+    def push(self, flit):
+        """A local copy or marker from the switch."""
+        assert not self.full, "ejection queue overflow"
+        self.queue.append(flit)
+
+    def empty(self, tile_en):
+        """The ejection part of STATUS.EMPTY."""
+        return not self.queue and (self.beat is None or not tile_en)
+
+    def clock(self, step, tile_en=True, flush=False, ready=False):
+        """One clock edge with m_axis_evt_tready at ready. Returns the beat
+        taken, or None, and whether marker(step) was consumed."""
+        taken = None
+        if self.beat is not None and ready:
+            taken, self.beat = self.beat, None
+            self.ejected += 1
+        if flush:
+            self.queue.clear()
+            return taken, False
+        if not self.queue:
+            return taken, False
+
+        # One head per cycle, around a waiting beat only with TILE_EN clear
+        head = self.queue[0]
+        if tile_en and self.beat is not None:
+            return taken, False
+        self.queue.popleft()
+        if head.marker:
+            return taken, head.step == step & STEP_MASK
+        if tile_en:
+            self.beat = event_beat(head.axon, head.step)
+        else:
+            self.sunk += 1
+        return taken, False
+
+
+# ============================================================================
 # One router
 # ============================================================================
 class RouterModel:
@@ -296,17 +355,28 @@ class RouterModel:
         self.edges = edge_ports(x, y, mesh_x, mesh_y)
         self.neurons = {}
         self.records = {}
+        self.tile_ready = True
         self.reset(step)
         self.tile_en = True
 
     def reset(self, step=0):
         """Register state after rst_n, CTRL.TILE_EN clear. The tables keep
-        their contents."""
+        their contents, and a waiting event beat is lost."""
         self.step = step & STEP_MASK
         self.tile_en = False
         self.counters = Counter({name: 0 for name in COUNTERS})
         self.markers = Counter({port: 0 for port in LINKS})
         self.error_flags = 0
+        self.waiting = None
+        self.behind = []
+
+    def set_tile_en(self, enabled):
+        """CTRL.TILE_EN. Cleared, the events held behind a waiting beat are
+        sunk, and the beat itself stays offered."""
+        self.tile_en = bool(enabled)
+        if not self.tile_en:
+            self.count("CNT_EVENTS_SUNK", len(self.behind))
+            self.behind = []
 
     # ------------------------------------------------------------------------
     # Tables
@@ -366,11 +436,12 @@ class RouterModel:
     def split(self, mask, source=LOCAL):
         return split(mask, self.x, self.y, self.mesh_x, self.mesh_y, source)
 
-    def route(self, flit, source=LOCAL):
+    def route(self, flit, source=LOCAL, eject=True):
         """Copies of an event flit from input source, as {output: flit}.
 
-        Link copies count on their output and the local copy counts as
-        ejected or sunk, as the tile would see it with its TILE_EN."""
+        Link copies count on their output. With eject, the local copy counts
+        as ejected or sunk, as a tile that takes every event would see it
+        with its TILE_EN. Without, the caller passes it to eject()."""
         result = self.split(flit.mask, source)
         if result.route_error:
             self.error("ROUTE")
@@ -378,11 +449,72 @@ class RouterModel:
             self.count("CNT_DROPPED")
         copies = {port: flit.cut(mask) for port, mask in result.copies.items()}
         for port in copies:
-            if port == LOCAL:
-                self.count("CNT_EVENTS_EJECTED" if self.tile_en else "CNT_EVENTS_SUNK")
-            else:
+            if port != LOCAL:
                 self.count(LINK_COUNTER[port])
+            elif eject:
+                self.count("CNT_EVENTS_EJECTED" if self.tile_en else "CNT_EVENTS_SUNK")
         return copies
+
+    # ------------------------------------------------------------------------
+    # Event port
+    # ------------------------------------------------------------------------
+    def eject(self, event):
+        """One event (axon, step) for the tile, in arrival order. Returns
+        "taken", "sunk", "waiting" (now in the event port register, which
+        the tile does not take) or "behind" (held behind that beat).
+
+        tile_ready says whether the tile takes events at all."""
+        if not self.tile_en:
+            self.count("CNT_EVENTS_SUNK")
+            return "sunk"
+        if self.waiting is None and self.tile_ready:
+            self.count("CNT_EVENTS_EJECTED")
+            return "taken"
+        if self.waiting is None:
+            self.waiting = event
+            return "waiting"
+        self.behind.append(event)
+        return "behind"
+
+    def set_tile_ready(self, ready):
+        """The tile starts or stops taking events. Returns the events it
+        takes at once: the waiting beat, then with TILE_EN set those held
+        behind it."""
+        self.tile_ready = bool(ready)
+        taken = []
+        if self.tile_ready and self.waiting is not None:
+            taken = [self.waiting] + self.behind
+            self.count("CNT_EVENTS_EJECTED", len(taken))
+            self.waiting = None
+            self.behind = []
+        return taken
+
+    def flush(self):
+        """CTRL.FLUSH empties the ejection queue without counting, and a
+        waiting beat stays offered."""
+        self.behind = []
+
+    @property
+    def barrier_held(self):
+        """A marker behind a beat the tile does not take stays in the
+        ejection queue while TILE_EN is set."""
+        return self.tile_en and self.waiting is not None
+
+    @property
+    def evt_waiting(self):
+        return self.waiting is not None
+
+    def status_empty(self, flits_held=0):
+        """STATUS.EMPTY, flits_held being the flits anywhere but the event
+        port register."""
+        return flits_held == 0 and not (self.tile_en and self.waiting is not None)
+
+    def write_step(self, step, run=False, busy=False, empty=True):
+        """A STEP write. Returns whether it is taken, PSLVERR otherwise."""
+        if run or busy or not empty:
+            return False
+        self.step = step & STEP_MASK
+        return True
 
     # ------------------------------------------------------------------------
     # Barrier
@@ -418,7 +550,10 @@ class StepResult:
     TILE_EN set. sunk: {destination tile: events discarded}. order:
     {(source tile, destination tile): [(axon, step), ...]} in injection
     order. injected: {source tile: [Flit, ...]} into each local input.
-    link_flits: {(tile, output): event flits sent}."""
+    link_flits: {(tile, output): event flits sent}. waiting: {destination
+    tile: (axon, step)} for a beat left in the event port register of a
+    tile that does not take events. held: tiles whose barrier waits for
+    such a beat while TILE_EN is set."""
 
     step: int
     events: dict = field(default_factory=dict)
@@ -426,6 +561,8 @@ class StepResult:
     order: dict = field(default_factory=dict)
     injected: dict = field(default_factory=dict)
     link_flits: Counter = field(default_factory=Counter)
+    waiting: dict = field(default_factory=dict)
+    held: set = field(default_factory=set)
 
 
 class MeshModel:
@@ -456,7 +593,10 @@ class MeshModel:
         self.routers[tile].set_record(index, mask, axon)
 
     def set_tile_en(self, tile, enabled):
-        self.routers[tile].tile_en = bool(enabled)
+        self.routers[tile].set_tile_en(enabled)
+
+    def set_tile_ready(self, tile, ready):
+        return self.routers[tile].set_tile_ready(ready)
 
     def deliver(self, source_tile, flit):
         """Walk one injected flit down its X-first tree.
@@ -468,7 +608,7 @@ class MeshModel:
         while pending:
             tile, source, copy = pending.pop()
             router = self.routers[tile]
-            for port, cut in sorted(router.route(copy, source).items()):
+            for port, cut in sorted(router.route(copy, source, eject=False).items()):
                 if port == LOCAL:
                     delivered.append((tile, cut))
                 else:
@@ -481,7 +621,9 @@ class MeshModel:
 
         spikes maps a tile to its spike beats of the step in port order,
         each a neuron or a (neuron, step) pair. A tile with TILE_EN clear
-        opens no window, so its beats count as SPIKE_STEP."""
+        opens no window, so its beats count as SPIKE_STEP. Every router
+        moves on, even one in result.held, whose barrier in fact waits
+        until its TILE_EN is cleared or its tile takes the waiting beat."""
         step = self.step
         result = StepResult(step)
         for router in self.routers:
@@ -501,15 +643,20 @@ class MeshModel:
                 for destination, copy in self.deliver(tile, flit):
                     event = (copy.axon, copy.step)
                     result.order.setdefault((tile, destination), []).append(event)
-                    if self.routers[destination].tile_en:
+                    where = self.routers[destination].eject(event)
+                    if where == "taken":
                         result.events[destination][event] += 1
-                    else:
+                    elif where == "sunk":
                         result.sunk[destination] += 1
+                    elif where == "waiting":
+                        result.waiting[destination] = event
 
         for router in self.routers:
             for port in LINKS:
                 sent = (router.counters[LINK_COUNTER[port]] - before[(router.tile, port)]) & COUNTER_MASK
                 if sent:
                     result.link_flits[(router.tile, port)] = sent
+            if router.barrier_held:
+                result.held.add(router.tile)
             router.complete_barrier()
         return result

@@ -322,6 +322,156 @@ def test_random_mesh_never_routes_outside_a_subtree():
 
 
 # ============================================================================
+# Ejection and the event port register
+# ============================================================================
+def clock_n(ejection, count, step, **levels):
+    return [ejection.clock(step, **levels) for _ in range(count)]
+
+
+def test_ejection_offers_events_then_consumes_the_marker():
+    ejection = mm.Ejection()
+    for flit in (mm.event_flit(1, 0x10, 0), mm.event_flit(2, 0x10, 0), mm.marker_flit(0x10)):
+        ejection.push(flit)
+    assert ejection.clock(0x10) == (None, False)
+    assert ejection.beat == mm.event_beat(1, 0x10)
+
+    # The marker waits behind a beat that is not taken
+    clock_n(ejection, 3, 0x10)
+    assert ejection.beat == mm.event_beat(1, 0x10)
+    assert len(ejection.queue) == 2
+    assert ejection.clock(0x10, ready=True) == (mm.event_beat(1, 0x10), False)
+    assert ejection.beat == mm.event_beat(2, 0x10)
+    assert ejection.clock(0x10, ready=True) == (mm.event_beat(2, 0x10), True)
+    assert ejection.beat is None and not ejection.queue
+    assert ejection.ejected == 2 and ejection.sunk == 0
+
+
+def test_ejection_sinks_around_a_waiting_beat():
+    ejection = mm.Ejection()
+    ejection.push(mm.event_flit(7, 3, 0))
+    ejection.clock(3)
+    for flit in (mm.event_flit(8, 3, 0), mm.event_flit(9, 3, 0), mm.marker_flit(3), mm.event_flit(1, 4, 0)):
+        ejection.push(flit)
+    assert not ejection.empty(tile_en=True)
+
+    # TILE_EN clear: one head per cycle, the beat kept as it was
+    results = clock_n(ejection, 4, 3, tile_en=False)
+    assert results == [(None, False), (None, False), (None, True), (None, False)]
+    assert ejection.sunk == 3
+    assert ejection.beat == mm.event_beat(7, 3)
+    assert ejection.evt_waiting
+    assert ejection.empty(tile_en=False)
+    assert not ejection.empty(tile_en=True)
+
+    # Taken later, and counted as ejected
+    assert ejection.clock(4, tile_en=False, ready=True) == (mm.event_beat(7, 3), False)
+    assert ejection.ejected == 1 and not ejection.evt_waiting
+
+
+def test_ejection_flush_keeps_the_waiting_beat():
+    ejection = mm.Ejection()
+    for flit in (mm.event_flit(5, 9, 0), mm.event_flit(6, 9, 0), mm.marker_flit(9)):
+        ejection.push(flit)
+    ejection.clock(9)
+    results = clock_n(ejection, 3, 9, flush=True)
+    assert results == [(None, False)] * 3
+    assert not ejection.queue
+    assert ejection.beat == mm.event_beat(5, 9)
+    assert not ejection.empty(tile_en=True)
+    assert ejection.clock(9, flush=True, ready=True) == (mm.event_beat(5, 9), False)
+    assert ejection.empty(tile_en=True)
+    assert ejection.ejected == 1 and ejection.sunk == 0
+
+
+def test_ejection_marker_of_another_step_is_not_sent():
+    ejection = mm.Ejection()
+    ejection.push(mm.marker_flit(4))
+    ejection.push(mm.marker_flit(5))
+    assert clock_n(ejection, 2, 5) == [(None, False), (None, True)]
+
+
+def test_ejection_queue_holds_four():
+    ejection = mm.Ejection()
+    for axon in range(mm.EJECT_DEPTH):
+        ejection.push(mm.event_flit(axon, 0, 0))
+    with pytest.raises(AssertionError):
+        ejection.push(mm.marker_flit(0))
+
+
+def test_router_keeps_a_waiting_beat_across_tile_en():
+    router = RouterModel(0, 0, 2, 1)
+    router.tile_ready = False
+    assert [router.eject((axon, 6)) for axon in range(4)] == ["waiting", "behind", "behind", "behind"]
+    assert router.barrier_held and router.evt_waiting
+    assert not router.status_empty()
+
+    router.set_tile_en(False)
+    assert router.counters["CNT_EVENTS_SUNK"] == 3
+    assert router.waiting == (0, 6)
+    assert not router.barrier_held and router.status_empty()
+    assert not router.status_empty(flits_held=1)
+    assert router.eject((9, 7)) == "sunk"
+
+    assert router.set_tile_ready(True) == [(0, 6)]
+    assert router.counters["CNT_EVENTS_EJECTED"] == 1
+    assert router.counters["CNT_EVENTS_SUNK"] == 4
+    assert not router.evt_waiting
+
+
+def test_router_flush_keeps_the_waiting_beat():
+    router = RouterModel(0, 0, 2, 1)
+    router.tile_ready = False
+    for axon in range(3):
+        router.eject((axon, 2))
+    router.flush()
+    assert router.evt_waiting and not router.behind
+    assert router.set_tile_ready(True) == [(0, 2)]
+    assert router.counters["CNT_EVENTS_EJECTED"] == 1
+    assert router.counters["CNT_EVENTS_SUNK"] == 0
+
+
+def test_router_reset_loses_the_waiting_beat():
+    router = RouterModel(0, 0, 2, 1)
+    router.tile_ready = False
+    router.eject((1, 0))
+    router.reset()
+    assert not router.evt_waiting and router.status_empty()
+
+
+def test_step_write_taken_only_while_empty():
+    router = RouterModel(0, 0, 2, 1, step=0x40)
+    assert not router.write_step(0x40, run=True)
+    assert not router.write_step(0x40, busy=True)
+    assert not router.write_step(0x41, empty=False)
+    assert router.step == 0x40
+    assert router.write_step(0x41)
+    assert router.step == 0x41
+
+
+def test_mesh_tile_that_takes_no_event_holds_the_barrier():
+    mesh = MeshModel(2, 1, step=0x30)
+    mesh.set_neuron(0, 0, 0, 3)
+    for index in range(3):
+        mesh.set_record(0, index, bits(1), 0x100 + index)
+    mesh.set_tile_ready(1, False)
+    result = mesh.run_step({0: [0]})
+    assert result.held == {1}
+    assert result.waiting == {1: (0x100, 0x30)}
+    assert result.events[1] == Counter()
+    assert result.order[(0, 1)] == [(0x100 + index, 0x30) for index in range(3)]
+
+    # TILE_EN cleared: held events sunk, the next steps sink everything
+    mesh.set_tile_en(1, False)
+    result = mesh.run_step({0: [0]})
+    assert not result.held and result.sunk[1] == 3
+    router = mesh.routers[1]
+    assert router.counters["CNT_EVENTS_SUNK"] == 5
+    assert router.counters["CNT_EVENTS_EJECTED"] == 0
+    assert mesh.set_tile_ready(1, True) == [(0x100, 0x30)]
+    assert router.counters["CNT_EVENTS_EJECTED"] == 1
+
+
+# ============================================================================
 # Register map of the testbench against the C header
 # ============================================================================
 def test_register_map_matches_the_header():
@@ -340,7 +490,7 @@ def test_register_map_matches_the_header():
         assert header[f"PB_MESH_ERROR_{name}_MASK"] == bit, name
     for name in ("RUN", "TILE_EN", "FLUSH"):
         assert header[f"PB_MESH_CTRL_{name}_MASK"] == getattr(mesh_regs, f"CTRL_{name}")
-    for name in ("ARMED", "STEP_REQ", "STEP_DONE", "BUSY", "STEP_TILE_EN", "MARKER_PENDING", "EMPTY"):
+    for name in ("ARMED", "STEP_REQ", "STEP_DONE", "BUSY", "STEP_TILE_EN", "MARKER_PENDING", "EMPTY", "EVT_WAITING"):
         assert header[f"PB_MESH_STATUS_{name}_MASK"] == getattr(mesh_regs, f"STATUS_{name}")
     for name in ("SEEN", "SENT", "LIVE"):
         assert header[f"PB_MESH_STATUS_{name}_SHIFT"] == getattr(mesh_regs, f"STATUS_{name}_SHIFT")
