@@ -245,6 +245,16 @@ module tb_mesh_grid
         .step_done        (step_done[t])
     );
 
+    tb_mesh_evt_chk #(
+        .TILE(t)
+    ) u_evt_chk (
+        .clk       (clk),
+        .rst_n     (router_rst_n[t]),
+        .evt_tvalid(evt_tvalid[t]),
+        .evt_tready(evt_tready[t]),
+        .evt_tdata (evt_tdata[t])
+    );
+
     // Spike port, from the model or the test
     assign router_spk_tvalid[t] = spike_force[t] ? spike_force_tvalid : spk_tvalid[t];
     assign router_spk_tdata[t]  = spike_force[t] ? spike_force_tdata : tile_spk_tdata[t];

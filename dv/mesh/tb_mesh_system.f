@@ -55,4 +55,5 @@ rtl/chk/pb_mesh_input_chk.sv
 rtl/chk/pb_mesh_switch_chk.sv
 rtl/chk/pb_mesh_output_chk.sv
 rtl/chk/pb_mesh_binds.sv
+dv/mesh/tb_mesh_evt_chk.sv
 dv/mesh/tb_mesh_system.sv

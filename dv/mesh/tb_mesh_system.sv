@@ -259,6 +259,16 @@ module tb_mesh_system
         .step_req         (router_core_step_req[tile]),
         .step_done        (core_router_step_done[tile])
     );
+
+    tb_mesh_evt_chk #(
+        .TILE(tile)
+    ) u_evt_chk (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .evt_tvalid(router_core_evt_tvalid[tile]),
+        .evt_tready(core_router_evt_tready[tile]),
+        .evt_tdata (router_core_evt_tdata[tile])
+    );
   end
 
 endmodule
