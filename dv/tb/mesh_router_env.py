@@ -493,6 +493,8 @@ class MeshRouterEnv:
         self.event_stalls = stalls(self.random, 0.0)
         self.event_ready = 0
         self.event_offer = None
+        self.event_offer_cycle = None
+        self.tile_en_cleared = None
 
         dut.rst_n.value = 0
         dut.tile_x.value = x
@@ -568,6 +570,8 @@ class MeshRouterEnv:
         self.model.reset()
         self.scoreboard.clear()
         self.flush = False
+        self.event_offer = None
+        self.tile_en_cleared = None
         self.steps_started = 0
         self.step_done_count = 0
         self.step_req = 0
@@ -612,8 +616,22 @@ class MeshRouterEnv:
         value = (regs.CTRL_RUN if run else 0) | (regs.CTRL_TILE_EN if tile_en else 0) | (regs.CTRL_FLUSH if flush else 0)
         await self.write_reg("CTRL", value, error)
         if not error:
+            if self.model.tile_en and not tile_en:
+                self._tile_en_cleared()
             self.model.tile_en = tile_en
             self.flush = flush
+
+    def _tile_en_cleared(self):
+        """Every event still expected at the tile is sunk, except a beat in
+        the event port register, which stays offered and is counted back
+        when the tile takes it."""
+        self.tile_en_cleared = self.cycle
+        for source in PORTS:
+            for copy in self.scoreboard.expected[(source, LOCAL)]:
+                if not copy.optional:
+                    copy.optional = True
+                    self.model.count("CNT_EVENTS_EJECTED", -1)
+                    self.model.count("CNT_EVENTS_SUNK")
 
     async def write_step(self, step):
         await self.write_reg("STEP", step)
@@ -712,7 +730,13 @@ class MeshRouterEnv:
         axon, step, reserved = mm.unpack_event_beat(word)
         self.event_log.append((self.cycle, axon, step))
         self.check(reserved == 0, f"event beat {word:#010x} has reserved bits set")
-        self.check(self.model.tile_en, f"event beat {word:#010x} with TILE_EN clear")
+        if not self.model.tile_en:
+            # The write completes one cycle before it takes effect
+            early = self.tile_en_cleared is not None and self.event_offer_cycle <= self.tile_en_cleared + 1
+            self.check(early, f"event beat {word:#010x} offered with TILE_EN clear")
+            if early:
+                self.model.count("CNT_EVENTS_EJECTED")
+                self.model.count("CNT_EVENTS_SUNK", -1)
         earlier = self.scoreboard.pending_local_before(step)
         self.check(not earlier, f"event tag {step:#06x} ahead of {earlier} events of an earlier step")
         self.check_released(step, "the event port")
@@ -755,20 +779,22 @@ class MeshRouterEnv:
             if level(dut.s_axis_spk_tvalid) and level(dut.s_axis_spk_tready):
                 self._spike(level(dut.s_axis_spk_tdata) or 0, request)
 
+            # A waiting beat stays offered and unchanged whatever CTRL does
             valid = level(dut.m_axis_evt_tvalid)
             self.check(valid is not None, "m_axis_evt_tvalid is unknown")
-            if valid:
-                word = level(dut.m_axis_evt_tdata)
-                if self.event_offer is not None and self.event_offer != word and self.model.tile_en and not self.flush:
-                    self.fail(f"event beat changed from {self.event_offer:#010x} to {word} before its handshake")
-                if self.event_ready:
-                    self._event(word or 0)
-                    self.event_offer = None
-                else:
-                    self.event_offer = word
+            word = level(dut.m_axis_evt_tdata) if valid else None
+            if self.event_offer is not None and not valid:
+                self.fail(f"event beat {self.event_offer:#010x} withdrawn before its handshake")
+            elif self.event_offer is not None and word != self.event_offer:
+                self.fail(f"event beat changed from {self.event_offer:#010x} to {word} before its handshake")
+            if valid and self.event_offer is None:
+                self.event_offer_cycle = cycle
+            if valid and self.event_ready:
+                self._event(word or 0)
+                self.event_offer = None
+            elif valid:
+                self.event_offer = word
             else:
-                if self.event_offer is not None and self.model.tile_en and not self.flush:
-                    self.fail(f"event beat {self.event_offer:#010x} withdrawn before its handshake")
                 self.event_offer = None
 
             self._drive(cycle)
