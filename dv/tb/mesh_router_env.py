@@ -495,6 +495,7 @@ class MeshRouterEnv:
         self.event_offer = None
         self.event_offer_cycle = None
         self.tile_en_cleared = None
+        self.tile_en_settled = None
 
         dut.rst_n.value = 0
         dut.tile_x.value = x
@@ -572,6 +573,7 @@ class MeshRouterEnv:
         self.flush = False
         self.event_offer = None
         self.tile_en_cleared = None
+        self.tile_en_settled = None
         self.steps_started = 0
         self.step_done_count = 0
         self.step_req = 0
@@ -616,22 +618,32 @@ class MeshRouterEnv:
         value = (regs.CTRL_RUN if run else 0) | (regs.CTRL_TILE_EN if tile_en else 0) | (regs.CTRL_FLUSH if flush else 0)
         await self.write_reg("CTRL", value, error)
         if not error:
+            # A beat can still enter the event port register in the cycle
+            # after the write, so the sink is accounted two cycles later
             if self.model.tile_en and not tile_en:
-                self._tile_en_cleared()
+                self.tile_en_cleared = self.cycle
+                self.tile_en_settled = self.cycle + 2
             self.model.tile_en = tile_en
             self.flush = flush
 
     def _tile_en_cleared(self):
-        """Every event still expected at the tile is sunk, except a beat in
-        the event port register, which stays offered and is counted back
-        when the tile takes it."""
-        self.tile_en_cleared = self.cycle
+        """Every event still expected at the tile is sunk, except the beat
+        waiting in the event port register, which stays expected."""
+        self.tile_en_settled = None
+        waiting = None
+        if self.event_offer is not None:
+            axon, step, _ = mm.unpack_event_beat(self.event_offer)
+            waiting = mm.event_flit(axon, step, 0)
         for source in PORTS:
             for copy in self.scoreboard.expected[(source, LOCAL)]:
-                if not copy.optional:
-                    copy.optional = True
-                    self.model.count("CNT_EVENTS_EJECTED", -1)
-                    self.model.count("CNT_EVENTS_SUNK")
+                if copy.optional:
+                    continue
+                if waiting is not None and self.scoreboard.same(copy.flit, waiting, LOCAL):
+                    waiting = None
+                    continue
+                copy.optional = True
+                self.model.count("CNT_EVENTS_EJECTED", -1)
+                self.model.count("CNT_EVENTS_SUNK")
 
     async def write_step(self, step):
         await self.write_reg("STEP", step)
@@ -730,13 +742,9 @@ class MeshRouterEnv:
         axon, step, reserved = mm.unpack_event_beat(word)
         self.event_log.append((self.cycle, axon, step))
         self.check(reserved == 0, f"event beat {word:#010x} has reserved bits set")
-        if not self.model.tile_en:
-            # The write completes one cycle before it takes effect
-            early = self.tile_en_cleared is not None and self.event_offer_cycle <= self.tile_en_cleared + 1
-            self.check(early, f"event beat {word:#010x} offered with TILE_EN clear")
-            if early:
-                self.model.count("CNT_EVENTS_EJECTED")
-                self.model.count("CNT_EVENTS_SUNK", -1)
+        # A CTRL write takes effect in the cycle after it completes
+        waited = self.tile_en_cleared is not None and self.event_offer_cycle <= self.tile_en_cleared + 1
+        self.check(self.model.tile_en or waited, f"event beat {word:#010x} offered with TILE_EN clear")
         earlier = self.scoreboard.pending_local_before(step)
         self.check(not earlier, f"event tag {step:#06x} ahead of {earlier} events of an earlier step")
         self.check_released(step, "the event port")
@@ -796,6 +804,8 @@ class MeshRouterEnv:
                 self.event_offer = word
             else:
                 self.event_offer = None
+            if self.tile_en_settled is not None and cycle >= self.tile_en_settled:
+                self._tile_en_cleared()
 
             self._drive(cycle)
 
