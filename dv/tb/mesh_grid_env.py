@@ -204,6 +204,18 @@ class MeshGridEnv:
             self.set_tiles([tile], spike_stall=self.random.randint(*spike), event_stall=self.random.randint(*event),
                            phase=self.random.randint(*phase))
 
+    def set_tile_ready(self, tile, ready):
+        """Hold the tile's event tready low, or let it take events again.
+        Returns the events the model expects it to take at once."""
+        self.set_tiles([tile], event_block=not ready)
+        return self.model.set_tile_ready(tile, ready)
+
+    def event_port(self, tile):
+        """tvalid and tdata of the router's event port at tile."""
+        valid = int(self.dut.evt_tvalid.value) >> tile & 1
+        data = int(self.dut.evt_tdata.value) >> (32 * tile) & MASK32
+        return valid, data
+
     def tiles_of(self, tiles):
         return range(self.tiles) if tiles is None else tiles
 
@@ -340,6 +352,8 @@ class MeshGridEnv:
         if not error:
             self.ctrl[tile] = value & regs.CTRL_MASK
             self.model.set_tile_en(tile, value & regs.CTRL_TILE_EN)
+            if value & regs.CTRL_FLUSH:
+                self.model.routers[tile].flush()
 
     async def set_ctrl(self, tiles=None, run=None, tile_en=None, flush=None):
         """Change CTRL bits, keeping the others."""

@@ -462,3 +462,228 @@ async def modes_run_into_flush(dut):
     results = await env.run_steps(plan.spikes(4))
     await check_run(env, results, since, links)
     env.finish()
+
+
+# ============================================================================
+# A beat left waiting at a tile
+# ============================================================================
+def few_events(env, source, target, neurons):
+    """A neuron of source that sends target two or three events, else the
+    first that sends it any."""
+    fallback = None
+    for neuron in range(neurons):
+        probe = copy.deepcopy(env.model)
+        count = len(probe.run_step({source: [neuron]}).order.get((source, target), []))
+        if 2 <= count <= 3:
+            return [neuron]
+        if count and fallback is None:
+            fallback = [neuron]
+    if fallback is None:
+        raise AssertionError(f"no neuron of tile {source} reaches tile {target}")
+    return fallback
+
+
+async def hold_beat(env, plan, target, later_steps=0, few=False):
+    """Step S with the target's tready held low and one other tile spiking,
+    then later_steps steps of every tile but the target. Returns the run,
+    its spikes and the model's result of S once the mesh stands with the
+    target's first event of S waiting."""
+    others = [tile for tile in range(env.tiles) if tile != target]
+    source = env.random.choice(others)
+    neurons = few_events(env, source, target, plan.neurons) if few else list(range(plan.neurons))
+    spikes = [{source: neurons}] + plan.spikes(later_steps, tiles=others)
+    env.set_tile_ready(target, False)
+    run = await env.begin_steps(spikes)
+    first = env.model.run_step(spikes[0])
+    env.check(first.held == {target}, f"model holds tiles {sorted(first.held)}, tile {target} expected")
+    env.log.info("tile %d: %d events from tile %d in step %#x, first %s kept waiting", target,
+                 len(first.order.get((source, target), [])), source, first.step, first.waiting.get(target))
+
+    # The target stays at S and no router passes S + 1
+    await env.wait_status(regs.STATUS_EVT_WAITING, True, tiles=[target])
+    await env.wait_quiet(600)
+    steps = await env.read_all("STEP")
+    env.check(steps[target] == run.start_step, f"tile {target}: STEP {steps[target]:#x} with its beat waiting")
+    ahead = [tile for tile in others if (steps[tile] - run.start_step) & mm.STEP_MASK > 1]
+    env.check(not ahead, f"tiles {ahead} passed step {run.start_step + 1:#x} while tile {target} holds step S")
+    await check_beat(env, target, first.waiting.get(target), empty=False, note="tready low, TILE_EN set")
+    return run, spikes, first
+
+
+async def check_beat(env, target, event, empty, note):
+    """The target's waiting beat on its port and in STATUS."""
+    valid, data = env.event_port(target)
+    expected = mm.event_beat(*event) if event else None
+    env.check(valid and data == expected, f"{note}: tile {target} event port tvalid {valid} tdata {data:#010x}, "
+                                          f"model beat {expected}")
+    status = await env.status(target)
+    env.check(status & regs.STATUS_EVT_WAITING, f"{note}: tile {target} STATUS {status:#x} without EVT_WAITING")
+    env.check(bool(status & regs.STATUS_EMPTY) == empty,
+              f"{note}: tile {target} STATUS {status:#x}, EMPTY {int(empty)} expected")
+
+
+async def release_beat(env, target, note):
+    """Raise the target's tready and check what it takes against the model."""
+    env.collect()
+    before = len(env.events[target])
+    taken = env.set_tile_ready(target, True)
+    await env.wait_for(lambda: env.collect() or len(env.events[target]) >= before + len(taken), 4000,
+                       f"{note}: beat taken at tile {target}", poll=8)
+    await env.cycles(64)
+    env.collect()
+    beats = [mm.event_beat(event.axon, event.tag) for event in env.events[target][before:]]
+    expected = [mm.event_beat(*event) for event in taken]
+    env.check(beats == expected, f"{note}: tile {target} took {[hex(beat) for beat in beats]}, model "
+                                 f"{[hex(beat) for beat in expected]}")
+    status = await env.status(target)
+    env.check(not status & regs.STATUS_EVT_WAITING, f"{note}: tile {target} STATUS {status:#x} still waiting")
+
+
+async def disable_held_tile(env, target):
+    """RUN clear, then TILE_EN clear at the target once its handshake is
+    idle, then RUN set again."""
+    await env.set_ctrl(run=False)
+    await env.wait_status(regs.STATUS_BUSY, False, tiles=[target])
+    await env.set_ctrl([target], tile_en=False)
+    await env.set_ctrl(run=True)
+
+
+@cocotb.test()
+async def modes_tile_disable_beat_waiting(dut):
+    """A tile holds tready low with a beat waiting and the barrier of S
+    stopped behind it. TILE_EN is cleared at that tile: the events behind
+    the beat are sunk, the mesh runs on for four steps, and the beat stays
+    offered unchanged. The tile then takes it, and once enabled again takes
+    part in a run that matches the model."""
+    env = MeshGridEnv(dut)
+    await env.start(step=0x0200)
+    plan = await started(env, BROADCAST_HEAVY)
+    target = env.tile_of(1, 1)
+    others = [tile for tile in range(env.tiles) if tile != target]
+    env.random_stalls(others)
+    since = env.mark()
+    links = env.link_events()
+    run, spikes, first = await hold_beat(env, plan, target, later_steps=4)
+
+    await disable_held_tile(env, target)
+    await env.wait_stopped(run.end_step, run.marks, len(spikes))
+    results = [first] + [env.model.run_step(step_spikes) for step_spikes in spikes[1:]]
+    await check_beat(env, target, first.waiting[target], empty=True, note="TILE_EN clear, run stopped")
+    sunk = env.model.routers[target].read_counter("CNT_EVENTS_SUNK")
+    env.log.info("tile %d: %d events sunk around the waiting beat", target, sunk)
+    env.check(sunk > 0, f"tile {target}: no event sunk")
+    env.check_events(results, since, tiles=others)
+    env.check_barrier_order(since)
+    env.check_spikes_sent(since)
+    env.check_link_flits(links, results)
+    env.check_contract_clean()
+    await env.check_counters()
+
+    await release_beat(env, target, "TILE_EN clear")
+    await env.check_counters()
+
+    # Enabled again, from the router's step
+    await env.set_ctrl(run=False)
+    await env.set_ctrl([target], tile_en=True)
+    await env.load_tile_step(env.model.step, [target])
+    since = env.mark()
+    links = env.link_events()
+    results = await env.run_steps(plan.spikes(3))
+    await check_run(env, results, since, links)
+    env.finish()
+
+
+@cocotb.test()
+async def modes_flush_beat_waiting(dut):
+    """FLUSH set in every router while a tile holds tready low with a beat
+    waiting. The beat stays offered and that router does not show EMPTY
+    until the tile takes it. The recovery then completes and the mesh runs
+    as the model says."""
+    env = MeshGridEnv(dut)
+    await env.start(step=0x1FF0)
+    plan = await started(env, BROADCAST_HEAVY)
+    target = env.tile_of(env.mesh_x - 1, env.mesh_y - 1)
+    others = [tile for tile in range(env.tiles) if tile != target]
+    env.random_stalls(others)
+    since = env.mark()
+    run, spikes, first = await hold_beat(env, plan, target, few=True)
+
+    # Recovery up to EMPTY, which the waiting beat holds back at the target
+    await env.set_ctrl(run=False)
+    await wait_steps_ended(env)
+    await env.set_ctrl(flush=True)
+    await env.wait_status(regs.STATUS_EMPTY, True, tiles=others)
+    await env.cycles(300)
+    await check_beat(env, target, first.waiting[target], empty=False, note="FLUSH set")
+    env.check_events([first], since, tiles=others)
+
+    await release_beat(env, target, "FLUSH set")
+    await env.wait_status(regs.STATUS_EMPTY, True, tiles=[target], limit=2000)
+    for name in ("CNT_EVENTS_EJECTED", "CNT_EVENTS_SUNK"):
+        value = await env.read(target, name)
+        expected = env.model.routers[target].read_counter(name)
+        env.check(value == expected, f"tile {target}: {name} reads {value} after the flush, model {expected}")
+
+    await env.set_ctrl(flush=False)
+    step = env.random.randrange(1 << 16)
+    await env.write_step(step)
+    await env.load_tile_step(step)
+    await env.clear_counters()
+    since = env.mark()
+    links = env.link_events()
+    results = await env.run_steps(plan.spikes(4))
+    await check_run(env, results, since, links)
+    env.finish()
+
+
+@cocotb.test()
+async def modes_blocked_tile_disabled(dut):
+    """A tile whose tready never rises again, with a beat waiting and
+    TILE_EN cleared. The mesh runs ten barriers without it, its events
+    are sunk and counted, and the beat stays offered until its router is
+    reset. The mesh is then recovered and runs as the model says."""
+    env = MeshGridEnv(dut)
+    await env.start(step=0xFFFB)
+    plan = await started(env, BROADCAST_HEAVY)
+    target = env.tile_of(0, env.mesh_y // 2)
+    others = [tile for tile in range(env.tiles) if tile != target]
+    env.random_stalls(others)
+    since = env.mark()
+    links = env.link_events()
+    run, spikes, first = await hold_beat(env, plan, target, later_steps=3, few=True)
+    waiting = first.waiting[target]
+
+    await disable_held_tile(env, target)
+    await env.wait_stopped(run.end_step, run.marks, len(spikes))
+    results = [first] + [env.model.run_step(step_spikes) for step_spikes in spikes[1:]]
+    await check_beat(env, target, waiting, empty=True, note="TILE_EN clear")
+    for batch in range(2):
+        results += await env.run_steps(plan.spikes(3, tiles=others))
+        await check_beat(env, target, waiting, empty=True, note=f"TILE_EN clear, run {batch + 1}")
+    sunk = env.model.routers[target].read_counter("CNT_EVENTS_SUNK")
+    env.log.info("tile %d: %d events sunk over %d steps", target, sunk, len(results))
+    env.check(sunk > 0, f"tile {target}: no event sunk")
+    env.collect()
+    env.check(len(env.events[target]) == since[0][target], f"tile {target} took an event with tready low")
+    env.check_events(results, since, tiles=others)
+    env.check_barrier_order(since)
+    env.check_spikes_sent(since)
+    env.check_link_flits(links, results)
+    env.check_contract_clean()
+    await env.check_counters()
+
+    # Only the router's reset ends the offer
+    await env.reset_router(target)
+    await env.cycles(4)
+    valid, _ = env.event_port(target)
+    status = await env.status(target)
+    env.check(not valid and not status & regs.STATUS_EVT_WAITING,
+              f"tile {target}: tvalid {valid} STATUS {status:#x} after its router's reset")
+
+    await env.recover(env.random.randrange(1 << 16))
+    await env.clear_counters()
+    since = env.mark()
+    links = env.link_events()
+    results = await env.run_steps(plan.spikes(3, tiles=others))
+    await check_run(env, results, since, links)
+    env.finish()
