@@ -569,6 +569,96 @@ async def apb_step_write_refused(dut):
 
 
 @cocotb.test()
+async def apb_step_write_marker_waiting(dut):
+    """A STEP write that keeps S while marker(S) waits in the ejection queue
+    behind a beat the tile does not take. The write is refused, and the
+    marker completes the barrier of S once the tile has taken the beat."""
+    env = MeshControlEnv(dut)
+    env.manual_tile()
+    await env.start(step=STEP, tile_en=True)
+    await env.load_tables({0: (0, 1)}, {0: (env.local_bit, 0x1A5)})
+    env.set_stalls(events=1.0)
+
+    # Step S with one event for the tile and every neighbour's marker
+    env.send_markers(STEP)
+    await env.stop_at(STEP + 1)
+    await env.write_ctrl(run=True, tile_en=True)
+    await env.wait_signal(dut.step_req, 1)
+    env.send_spikes([(0, STEP)])
+    await env.spikes.wait()
+    await env.finish_handshake()
+    await env.write_ctrl(run=False, tile_en=True)
+    await env.settle(80)
+    status = await env.read_reg("STATUS")
+    live_sent = regs.port_bits(LINKS)
+    sent = regs.status_field(status, regs.STATUS_SENT_SHIFT)
+    env.check(sent == live_sent, f"STATUS {status:#x}: SENT {sent:#07b}, every link output and not the local one "
+                                 f"expected")
+    env.check(not status & (regs.STATUS_ARMED | regs.STATUS_BUSY | regs.STATUS_EMPTY),
+              f"STATUS {status:#x} with marker(S) in the ejection queue")
+
+    # Another step and then S itself, each refused
+    for value in (STEP + 3, STEP):
+        taken = env.model.write_step(value, empty=False)
+        await env.write_reg("STEP", value, error=not taken)
+        await env.expect_reg("STEP", STEP, f"STEP write of {value:#x} with marker(S) in the ejection queue")
+        await env.expect_reg("STATUS", status, f"STATUS after the STEP write of {value:#x}")
+    env.check(status & regs.STATUS_EVT_WAITING, f"STATUS {status:#x} without EVT_WAITING")
+
+    # The tile takes the beat, then the marker completes the barrier
+    env.set_stalls(events=0.0)
+    await env.run_to_step(STEP + 1)
+    await env.drain()
+    await env.expect_reg("CNT_BARRIERS", 1, "barrier of S after the beat was taken")
+    await env.check_counters()
+    env.finish()
+
+
+@cocotb.test()
+async def apb_step_write_not_empty(dut):
+    """STEP writes with RUN and BUSY clear are refused while EMPTY is clear,
+    first with flits held in an input buffer behind a link output without
+    credit, then with a beat waiting at the event port. Each write is taken
+    once EMPTY is set."""
+    env = MeshControlEnv(dut, ports=[WEST, EAST])
+    await env.start(step=STEP, tile_en=True)
+    west, east = env.links[WEST], env.links[EAST]
+
+    # Flits for the east link while its receiver holds all 8
+    east.frozen = True
+    west.send(*[event_flit(0x200 + k, STEP, pick(env.random, env.region(EAST), 2)) for k in range(12)])
+    await env.settle(100)
+    status = await expect_status(env, regs.STATUS_EMPTY, False, "flits held for the east link")
+    env.check(not status & (regs.STATUS_EVT_WAITING | regs.STATUS_BUSY), f"STATUS {status:#x} with flits held")
+    await env.write_reg("STEP", STEP + 1, error=not env.model.write_step(STEP + 1, empty=False))
+    await env.expect_reg("STEP", STEP, "STEP write with flits held")
+    east.frozen = False
+    await env.drain()
+    await expect_status(env, regs.STATUS_EMPTY, True, "east link drained")
+    await env.write_step(STEP + 1)
+    await env.expect_reg("STEP", STEP + 1, "STEP write once empty")
+
+    # A beat waiting at the event port
+    env.set_stalls(events=1.0)
+    west.send(*[event_flit(0x300 + k, STEP + 1, env.local_bit) for k in range(3)])
+    await env.settle(60)
+    status = await expect_status(env, regs.STATUS_EVT_WAITING, True, "beat waiting")
+    env.check(not status & regs.STATUS_EMPTY, f"STATUS {status:#x}: EMPTY with a beat waiting and TILE_EN set")
+    await env.write_reg("STEP", STEP + 2, error=not env.model.write_step(STEP + 2, empty=False))
+    await env.expect_reg("STEP", STEP + 1, "STEP write with a beat waiting")
+    env.set_stalls(events=0.0)
+    await env.drain()
+    status = await expect_status(env, regs.STATUS_EVT_WAITING, False, "beats taken")
+    env.check(status & regs.STATUS_EMPTY, f"STATUS {status:#x}: EMPTY clear once every beat was taken")
+    await env.write_step(STEP + 2)
+    await env.expect_reg("STEP", STEP + 2, "STEP write once the beats were taken")
+
+    await env.run_one_step()
+    await env.check_counters()
+    env.finish()
+
+
+@cocotb.test()
 async def apb_access_across_reset(dut):
     """An access phase in the first cycle after reset whose setup fell in reset."""
     env = MeshControlEnv(dut)
