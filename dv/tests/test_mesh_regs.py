@@ -558,6 +558,47 @@ async def regs_status_through_barrier(dut):
 
 
 # ============================================================================
+# Event port register in STATUS
+# ============================================================================
+@cocotb.test()
+async def regs_status_evt_waiting(dut):
+    """STATUS.EVT_WAITING and EMPTY with a beat waiting for tready, across
+    TILE_EN cleared and set again, until the tile takes the beat. The beat
+    stays offered with its data unchanged and the events behind it are
+    sunk while TILE_EN is clear."""
+    env = MeshControlEnv(dut, ports=[WEST])
+    await env.start(step=STEP, tile_en=True)
+    west = env.links[WEST]
+
+    async def expect(note, waiting, empty):
+        status = await env.read_reg("STATUS")
+        env.check(bool(status & regs.STATUS_EVT_WAITING) == waiting and bool(status & regs.STATUS_EMPTY) == empty,
+                  f"{note}: STATUS {status:#x}, EVT_WAITING {int(waiting)} and EMPTY {int(empty)} expected")
+        if waiting:
+            valid, data = level(dut.m_axis_evt_tvalid), level(dut.m_axis_evt_tdata)
+            beat = mm.event_beat(0x40, STEP)
+            env.check(valid == 1 and data == beat, f"{note}: event port tvalid {valid} tdata {data}, {beat:#010x} "
+                                                   f"expected")
+
+    await expect("reset", False, True)
+    env.set_stalls(events=1.0)
+    west.send(*[event_flit(0x40 + k, STEP, env.local_bit) for k in range(6)])
+    await env.settle(80)
+    await expect("TILE_EN set", True, False)
+    await env.write_ctrl(tile_en=False)
+    await env.settle(40)
+    await expect("TILE_EN clear", True, True)
+    await env.expect_reg("CNT_EVENTS_SUNK", 5, "events behind the waiting beat")
+    await env.write_ctrl(tile_en=True)
+    await expect("TILE_EN set again", True, False)
+    env.set_stalls(events=0.0)
+    await env.drain()
+    await expect("beat taken", False, True)
+    await env.check_counters()
+    env.finish()
+
+
+# ============================================================================
 # APB wait states under lookup traffic
 # ============================================================================
 @cocotb.test()
