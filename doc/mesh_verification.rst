@@ -23,7 +23,10 @@ The model takes the mesh size, each tile's neuron and record tables and each
 tile's spikes per step, and gives each tile's events per step as a multiset,
 the order of events per source and destination tile, the flits and markers
 each router sends on each link output, and every counter and error flag.
-Its self-tests (``make selftest``) are worked examples of the specification
+It also holds the ejection queue and event port register cycle by cycle,
+the beat left waiting at a tile that does not take events, STATUS.EMPTY and
+EVT_WAITING, and the rule that refuses a STEP write while the router is not
+empty. Its self-tests (``make selftest``) are worked examples of the specification
 and a check of the register map against the C header.
 
 Environments
@@ -44,19 +47,24 @@ The environments and what they stand in for are listed below.
        the latency of the specification's credit loop, holds flits at
        random, drives a live level, and checks every flit it receives
        (fields, mask inside the output's region, marker order, nothing on an
-       edge port or to a receiver that is not live).
+       edge port or to a receiver that is not live). The event sink fails
+       the test on a beat withdrawn or changed before its handshake,
+       whatever CTRL.TILE_EN and CTRL.FLUSH do.
    * - Mesh grid
      - ``dv/mesh/tb_mesh_grid.sv`` wires ``MESH_X`` by ``MESH_Y`` routers as
        the specification says, with one reset per router and one tile model
        per tile. The tile models behave like the neuron engine at its stream
        and step ports and check its barrier contract with immediate
-       assertions. A link checker on every link checks credits and masks.
+       assertions. A link checker on every link checks credits and masks,
+       and an event port checker on every tile fails on a beat withdrawn or
+       changed before its handshake, until the router's own reset.
    * - System
      - ``dv/mesh/tb_mesh_system.sv`` pairs each router with a neuron engine
        on a 2 by 1 or 2 by 2 mesh. Both blocks are loaded through their own
        ports, and the spikes and final membranes of every engine are
        compared bit for bit with the neuron engine's model fed with the
-       events the router model gives.
+       events the router model gives. The event port checker of the mesh
+       grid is placed on every tile.
 
 Checkers
 --------
@@ -95,11 +103,14 @@ The suites of the router are listed below. Each runs in ``make test``.
      - The performance figures of the specification, each failed if missed
    * - ``mesh_errors``, ``mesh_errors_small``
      - Every error with its action, flag and counter, and every PSLVERR case,
-       on 8 by 8 and 3 by 2 meshes
+       on 8 by 8 and 3 by 2 meshes, including STEP writes refused while
+       marker(S) waits behind a beat the tile does not take or flits are
+       held in an input buffer
    * - ``mesh_regs``, ``mesh_regs_small``
      - Reset values and fields of every register, the table windows and the
        staging register, a table write meeting a lookup, APB wait states,
-       every counter after a known run, STATUS through a barrier
+       every counter after a known run, STATUS through a barrier, and
+       STATUS.EVT_WAITING and EMPTY with a beat waiting across TILE_EN
    * - ``mesh_grid``, ``mesh_grid4``
      - Random and multicast traffic, hot destinations, a slow tile with a
        neighbour a step ahead, throughput across hops, and the idle barrier
@@ -107,7 +118,9 @@ The suites of the router are listed below. Each runs in ``make test``.
    * - ``mesh_modes``
      - RUN cleared in a step and in a barrier, STOP, TILE_EN changes and
        refusals, an unused tile, FLUSH with recovery, one router at another
-       step, the counterexamples of the protocol model
+       step, the counterexamples of the protocol model, and a tile whose
+       tready stays low with a beat waiting while TILE_EN is cleared, FLUSH
+       is set or its router is reset
    * - ``mesh_reset``
      - Each router reset alone at a corner, an edge and the centre in
        mid-traffic and inside its tile's step, the recovery procedure, a
