@@ -570,7 +570,7 @@ async def system_filelist(dut):
     core = listed_files("rtl/pb_core.f")
     router = [name for name in listed_files("rtl/pb_mesh_router.f") if name not in core]
     expected = core + router + listed_files("rtl/chk/pb_chk.f") + listed_files("rtl/chk/pb_mesh_chk.f")
-    expected.append("dv/mesh/tb_mesh_system.sv")
+    expected += ["dv/mesh/tb_mesh_evt_chk.sv", "dv/mesh/tb_mesh_system.sv"]
     observed = listed_files("dv/mesh/tb_mesh_system.f")
     assert observed == expected, f"dv/mesh/tb_mesh_system.f lists {observed}, expected {expected}"
     assert len(set(observed)) == len(observed), "a file is listed twice"
