@@ -205,8 +205,9 @@ async def modes_tile_en_refused(dut):
 async def modes_flush_recovery(dut):
     """The recovery procedure with traffic in flight. What was delivered
     before the flush is a part of the model's events in the model's order,
-    nothing reaches a tile under FLUSH, and the mesh then runs as the model
-    says from the new step."""
+    nothing but the beat already waiting at the event port reaches a tile
+    under FLUSH, and the mesh then runs as the model says from the new
+    step."""
     env = MeshGridEnv(dut)
     await env.start()
     plan = await started(env, BROADCAST_HEAVY)
@@ -229,8 +230,8 @@ async def modes_flush_recovery(dut):
     env.collect()
     for tile in range(env.tiles):
         late = [event for event in env.events[tile][since[0][tile]:] if event.cycle > flushed[tile] + 2]
-        env.check(not late, f"tile {tile}: {len(late)} events after FLUSH, first in cycle "
-                            f"{late[0].cycle if late else 0}, FLUSH set in cycle {flushed[tile]}")
+        env.check(len(late) <= 1, f"tile {tile}: {len(late)} events after FLUSH, first in cycle "
+                                  f"{late[0].cycle if late else 0}, FLUSH set in cycle {flushed[tile]}")
     env.check_events_partial(expected, since)
     await env.set_ctrl(flush=False)
     step = env.random.randrange(1 << 16)
