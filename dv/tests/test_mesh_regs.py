@@ -580,15 +580,23 @@ async def regs_status_evt_waiting(dut):
             env.check(valid == 1 and data == beat, f"{note}: event port tvalid {valid} tdata {data}, {beat:#010x} "
                                                    f"expected")
 
+    # The model's sink of the same events at a tile that takes none
+    flits = [event_flit(0x40 + k, STEP, env.local_bit) for k in range(6)]
+    sink = mm.RouterModel(env.model.x, env.model.y, env.model.mesh_x, env.model.mesh_y, STEP)
+    sink.tile_ready = False
+    for flit in flits:
+        sink.eject((flit.axon, flit.step))
+    sink.set_tile_en(False)
+
     await expect("reset", False, True)
     env.set_stalls(events=1.0)
-    west.send(*[event_flit(0x40 + k, STEP, env.local_bit) for k in range(6)])
+    west.send(*flits)
     await env.settle(80)
     await expect("TILE_EN set", True, False)
     await env.write_ctrl(tile_en=False)
     await env.settle(40)
     await expect("TILE_EN clear", True, True)
-    await env.expect_reg("CNT_EVENTS_SUNK", 5, "events behind the waiting beat")
+    await env.expect_reg("CNT_EVENTS_SUNK", sink.read_counter("CNT_EVENTS_SUNK"), "events behind the waiting beat")
     await env.write_ctrl(tile_en=True)
     await expect("TILE_EN set again", True, False)
     env.set_stalls(events=0.0)
