@@ -2,7 +2,7 @@
 # formal/formal.mk : proof jobs
 # ============================================================================
 
-FORMAL_JOBS    := router step accumulate mesh_credit mesh_hold
+FORMAL_JOBS    := router step accumulate mesh_credit mesh_hold mesh_barrier
 FORMAL_DIR     := build/formal
 FORMAL_TIMEOUT ?= 1800
 
