@@ -124,4 +124,12 @@ module pb_mesh_output_chk
   assert property (output_idle == (!link_tx_valid && (credit_count_q == CREDIT_W'(LINK_DEPTH)
                                                       || !live_q || switch_output_edge)));
 
+  // ==========================================================================
+  // Formal properties
+  // ==========================================================================
+  // The credit proof, as run in simulation. Its counter range is
+  // a_counter_range and the sender's share of the link credits is a_in_flight.
+  a_send_has_credit :
+  assert property (send |-> credit_count_q != '0);
+
 endmodule
