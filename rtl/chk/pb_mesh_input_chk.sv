@@ -312,4 +312,22 @@ module pb_mesh_input_chk
     assert property (switch_input_edge |-> !side_active);
   end
 
+  // ==========================================================================
+  // Formal properties
+  // ==========================================================================
+  // The credit and hold proofs, as run in simulation. No overflow is
+  // a_no_write_when_full and a_occupancy_range, and the receiver's share of
+  // the link credits is a_credit_invariant. A holding input offers nothing
+  // by a_valid_head and a_no_grant_holding, keeps its head by
+  // a_holding_keeps_head and a_head_stable, and its store entries by
+  // a_entry_keep. Its read pointer and occupancy are checked below.
+  a_hold_keeps_store :
+  assert property (rst_n && side_active && hold_q && !regs_ctrl_flush |=> store_read_ptr_q == $past(
+      store_read_ptr_q
+  ) && occupancy == $past(
+      occupancy
+  ) + CountW'($past(
+      write_valid
+  )));
+
 endmodule
