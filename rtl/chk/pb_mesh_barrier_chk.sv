@@ -304,5 +304,23 @@ module pb_mesh_barrier_chk
   a_length_held :
   assert property (!barrier_regs_complete |=> $stable(barrier_regs_cycles));
 
+  // ==========================================================================
+  // Formal properties
+  // ==========================================================================
+  // The barrier proof, as run in simulation. Every link output has sent the
+  // marker or is an edge by a_complete_all_sent and a_link_sent_flag, and the
+  // local output has sent it by a_local_sent_after_issue.
+  logic consumed_q;
+
+  // Marker(S) consumed at ejection since the flags last cleared
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) consumed_q <= 1'b0;
+    else if (barrier_input_release || regs_ctrl_flush) consumed_q <= 1'b0;
+    else if (eject_barrier_marker && eject_barrier_marker_step == barrier_step) consumed_q <= 1'b1;
+  end
+
+  a_complete_after_ejection :
+  assert property (barrier_regs_complete |-> consumed_q);
+
 endmodule
 // verilator lint_on SYNCASYNCNET
