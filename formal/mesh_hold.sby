@@ -10,7 +10,7 @@ cover_local
 
 [options]
 link: mode prove
-link: depth 6
+link: depth 4
 local: mode prove
 local: depth 4
 cover_link: mode cover
