@@ -613,8 +613,12 @@ feed each output are listed below. Edge inputs count as seen.
      - All five
 
 A link output sends the marker as soon as it is ready and then sets its sent
-flag. The local output sends the marker into the ejection queue and sets its sent
-flag when ejection consumes a marker whose step equals S (section 6). Edge outputs count as sent.
+flag. The local output sends the marker into the ejection queue and sets its
+sent flag when ejection consumes that marker (section 6). A marker that
+ejection consumes is ignored when its step differs from S or when the local
+output has not sent marker(S) since the last completion, STEP write or FLUSH,
+so a marker still passing through ejection when a STEP write is taken never
+counts for the written step. Edge outputs count as sent.
 
 The barrier completes in the cycle in which all five sent flags are set. S
 then increments, ARMED is set, and the seen and sent flags clear, which ends

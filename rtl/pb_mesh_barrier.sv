@@ -202,9 +202,12 @@ module pb_mesh_barrier
   assign seen = input_barrier_seen | {1'b0, switch_edge};
   assign sent = {local_sent_q, issued_q[NUM_LINKS-1:0] | switch_edge};
 
-  // A marker left in the ejection queue by a STEP write is consumed there but
-  // must not stand in for the marker of the new step
-  assign local_marker = eject_barrier_marker && (eject_barrier_marker_step == step_q);
+  // Only a marker that the local output sent in this barrier counts. One
+  // sent before a STEP write or FLUSH can still be on its way through
+  // ejection, even with the router empty, and must not stand in for the
+  // marker of the new barrier, whatever its step.
+  assign local_marker = eject_barrier_marker && (eject_barrier_marker_step == step_q)
+                     && issued_q[PORT_LOCAL];
 
   assign complete = &sent;
   assign flags_clear = complete || regs_barrier_step_write || regs_ctrl_flush;
