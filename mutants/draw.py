@@ -121,6 +121,13 @@ def main():
         with open(TABLE, newline="") as handle:
             rows = list(csv.DictReader(handle, delimiter="\t"))
     taken = {f"{row['file']}:{row['line']}" for row in rows}
+
+    # Edits above a drawn line move it, so a line whose text is already in the
+    # table is taken wherever it now stands.
+    for row in rows:
+        for number, text in enumerate((ROOT / row["file"]).read_text().splitlines(), start=1):
+            if text.strip() == row["old"]:
+                taken.add(f"{row['file']}:{number}")
     next_id = 1 + max((int(row["id"]) for row in rows), default=0)
 
     for unit in args.unit:
