@@ -85,15 +85,17 @@ synth: synth-core synth-mesh
 
 synth-core: synth-netlist
 
-# five record and neuron table macros, all in the injection unit
+# Router settings, also read by its sign-off. Five record and neuron table
+# macros, all in the injection unit.
+SYNTH_MESH = SYNTH_DIR=build/synth-mesh \
+             SYNTH_TOP=pb_mesh_router \
+             SYNTH_FILELISTS=rtl/pb_mesh_router.f \
+             SYNTH_SDC=syn/pb_mesh_router.sdc \
+             ELAB_MACROS=fakeram7_2048x39 \
+             SYNTH_MACROS='u_inject.* fakeram7_2048x39 5'
+
 synth-mesh:
-	@$(MAKE) --no-print-directory synth-netlist \
-	    SYNTH_DIR=build/synth-mesh \
-	    SYNTH_TOP=pb_mesh_router \
-	    SYNTH_FILELISTS=rtl/pb_mesh_router.f \
-	    SYNTH_SDC=syn/pb_mesh_router.sdc \
-	    ELAB_MACROS=fakeram7_2048x39 \
-	    SYNTH_MACROS='u_inject.* fakeram7_2048x39 5'
+	@$(MAKE) --no-print-directory synth-netlist $(SYNTH_MESH)
 
 # ============================================================================
 # Layout
