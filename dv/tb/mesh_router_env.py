@@ -19,7 +19,6 @@ from dv.tb import mesh_regs as regs
 
 CLOCK_NS = 2.5
 RESET_LONGEST_CYCLES = 6
-FLIT_ALL = (1 << mm.FLIT_WIDTH) - 1
 DRAIN_LIMIT_CYCLES = 20000
 STEP_LIMIT_CYCLES = 40000
 
@@ -92,8 +91,13 @@ def level(signal):
         return None
 
 
-def flit_of(word, port):
-    return (word >> (port * mm.FLIT_WIDTH)) & FLIT_ALL
+def flit_of(flits, port):
+    """One link's flit from the value of the link bus, or None while unknown.
+
+    Each link is resolved alone, because a netlist started from unknown values
+    holds X in the flit register of every link that has not sent yet."""
+    flit = flits[(port + 1) * mm.FLIT_WIDTH - 1 : port * mm.FLIT_WIDTH]
+    return flit.to_unsigned() if flit.is_resolvable else None
 
 
 def describe(flit):
@@ -309,7 +313,7 @@ class LinkModel:
     # ------------------------------------------------------------------------
     # One clock edge
     # ------------------------------------------------------------------------
-    def sample(self, cycle, tx_valid, tx_word, rx_credit, live_out):
+    def sample(self, cycle, tx_valid, tx_flit, rx_credit, live_out):
         """Outputs of the router towards this port during cycle."""
         env = self.env
         if self.edge:
@@ -320,7 +324,10 @@ class LinkModel:
             return
 
         if tx_valid:
-            self.receive(cycle, Flit.unpack(flit_of(tx_word, self.port)))
+            if tx_flit is None:
+                env.fail(f"unknown flit on output {self.name}")
+            else:
+                self.receive(cycle, Flit.unpack(tx_flit))
             self.wire_count += 1
 
         # The router's counter as seen from here: a grant in cycle n is on the
@@ -734,14 +741,17 @@ class MeshRouterEnv:
                 self._drive(cycle)
                 continue
 
-            tx_valid = level(dut.link_tx_valid) or 0
-            tx_word = level(dut.link_tx_flit) or 0
-            rx_credit = level(dut.link_rx_credit) or 0
+            tx_valid = level(dut.link_tx_valid)
+            rx_credit = level(dut.link_rx_credit)
             live_out = level(dut.link_live_out)
+            self.check(tx_valid is not None, f"link_tx_valid is {dut.link_tx_valid.value}")
+            self.check(rx_credit is not None, f"link_rx_credit is {dut.link_rx_credit.value}")
             self.check(live_out in (0, 0xF), f"link_live_out is {dut.link_live_out.value}")
+            tx_flits = dut.link_tx_flit.value
             for link in self.links:
-                link.sample(cycle, tx_valid >> link.port & 1, tx_word, rx_credit >> link.port & 1,
-                            (live_out or 0) >> link.port & 1)
+                valid = (tx_valid or 0) >> link.port & 1
+                link.sample(cycle, valid, flit_of(tx_flits, link.port) if valid else 0,
+                            (rx_credit or 0) >> link.port & 1, (live_out or 0) >> link.port & 1)
 
             request = level(dut.step_req)
             self.check(request is not None, "step_req is unknown")
