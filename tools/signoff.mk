@@ -2,13 +2,16 @@
 # signoff.mk : equivalence checks and netlist simulation after layout
 # ============================================================================
 
-PNR_NETLIST       ?= build/pnr/pb_core_routed.v
-SIGNOFF_DIR       ?= build/signoff
-SIGNOFF_WALL_S    ?= 3600
-SIGNOFF_THREADS   ?= 2
-SIGNOFF_SUITE_DIR ?= dv/suites/gate
-SIGNOFF_SUITES    ?= gate_step gate_reset_x
-SIGNOFF_STEPS     ?= signoff-eq-synth signoff-eq-routed signoff-gate
+PNR_NETLIST         ?= build/pnr/pb_core_routed.v
+PNR_MESH_NETLIST    ?= build/pnr-mesh/pb_mesh_router_routed.v
+SIGNOFF_DIR         ?= build/signoff
+SIGNOFF_MESH_DIR    ?= build/signoff-mesh
+SIGNOFF_WALL_S      ?= 3600
+SIGNOFF_THREADS     ?= 2
+SIGNOFF_SUITE_DIR   ?= dv/suites/gate
+SIGNOFF_SUITES      ?= gate_step gate_reset_x
+SIGNOFF_MESH_SUITES ?= gate_mesh_random gate_mesh_reset_x
+SIGNOFF_STEPS       ?= signoff-eq-synth signoff-eq-routed signoff-gate
 
 JOBS ?= 2
 
@@ -24,21 +27,37 @@ space := $(subst x,,x x)
 # ============================================================================
 # Sign-off
 # ============================================================================
-# Each step runs in its own make call with its own log, so one failure does
-# not hide the others, and the closing count fails the target.
-.PHONY: pnr-signoff
-pnr-signoff:
-	@mkdir -p $(SIGNOFF_DIR); passed=0; failed=0; \
+# signoff_steps SETTINGS,FOLDER runs each step in its own make call with the
+# block's settings and its own log, so one failure does not hide the others,
+# and the closing count fails the target.
+define signoff_steps
+	@mkdir -p $(2); passed=0; failed=0; \
 	for step in $(SIGNOFF_STEPS); do \
-	    if $(MAKE) --no-print-directory $$step > $(SIGNOFF_DIR)/$$step.log 2>&1; then \
+	    if $(MAKE) --no-print-directory $$step $(1) > $(2)/$$step.log 2>&1; then \
 	        echo "PASS   $$step"; passed=$$((passed + 1)); \
 	    else \
 	        echo "FAIL   $$step"; failed=$$((failed + 1)); \
 	    fi; \
-	    grep -h -E '^(eqcheck|PASS|FAIL|XFAIL|missing|[0-9]+ passed)' $(SIGNOFF_DIR)/$$step.log | sed 's/^/       /'; \
-	    echo "       log: $(SIGNOFF_DIR)/$$step.log"; \
+	    grep -h -E '^(eqcheck|PASS|FAIL|XFAIL|missing|[0-9]+ passed)' $(2)/$$step.log | sed 's/^/       /'; \
+	    echo "       log: $(2)/$$step.log"; \
 	done; \
 	echo "$@: $$passed passed, $$failed failed"; test $$failed -eq 0
+endef
+
+# The router takes its synthesis settings from SYNTH_MESH in the Makefile.
+# Without them its steps would check pb_core, so the target stops instead.
+SIGNOFF_MESH = $(SYNTH_MESH) \
+               SIGNOFF_DIR=$(SIGNOFF_MESH_DIR) \
+               SIGNOFF_SUITES='$(SIGNOFF_MESH_SUITES)' \
+               PNR_NETLIST=$(PNR_MESH_NETLIST)
+
+.PHONY: pnr-signoff pnr-signoff-mesh
+pnr-signoff:
+	$(call signoff_steps,,$(SIGNOFF_DIR))
+
+pnr-signoff-mesh:
+	@test -n "$(SYNTH_MESH)" || { echo "$@: no router settings in SYNTH_MESH"; exit 1; }
+	$(call signoff_steps,$(SIGNOFF_MESH),$(SIGNOFF_MESH_DIR))
 
 # ============================================================================
 # Equivalence
