@@ -39,37 +39,30 @@ def known(signal):
 class Watch:
     """Control outputs after every falling edge, by the phase of the reset."""
 
-    def __init__(self, dut, env):
-        self.dut = dut
+    def __init__(self, env):
         self.env = env
-        self.failures = []
+        self.dut = env.dut
         self.cycles_known = 0
         self.running = True
-
-    def check(self, condition, message):
-        if not condition:
-            if len(self.failures) < 40:
-                self.dut._log.error(message)
-            self.failures.append(message)
 
     def low(self, names, when):
         for name in names:
             signal = getattr(self.dut, name)
-            self.check(level(signal) == 0, f"{when}: {name} is {signal.value}, expected 0")
+            self.env.check(level(signal) == 0, f"{name} is {signal.value} {when}, expected 0")
 
     def all_known(self, cycle):
-        dut = self.dut
+        dut, env = self.dut, self.env
         for name in CONTROL_OUTPUTS:
             signal = getattr(dut, name)
-            self.check(known(signal), f"cycle {cycle} after reset: {name} is {signal.value}")
+            env.check(known(signal), f"{name} is {signal.value} in cycle {cycle} after reset")
         for valid, field in (("m_axis_evt_tvalid", "m_axis_evt_tdata"), ("s_apb_pready", "s_apb_prdata")):
             if level(getattr(dut, valid)):
-                self.check(known(getattr(dut, field)), f"cycle {cycle} after reset: {field} is unknown with {valid} high")
+                env.check(known(getattr(dut, field)), f"{field} is unknown with {valid} high in cycle {cycle}")
         valid = level(dut.link_tx_valid) or 0
         flits = dut.link_tx_flit.value
         for port in mm.LINKS:
             if valid >> port & 1:
-                self.check(flit_of(flits, port) is not None, f"cycle {cycle} after reset: link {port} flit is unknown while valid")
+                env.check(flit_of(flits, port) is not None, f"link {port} flit is unknown while valid in cycle {cycle}")
 
     async def run(self):
         env = self.env
@@ -77,11 +70,11 @@ class Watch:
             await FallingEdge(self.dut.clk)
             await Timer(SETTLE_NS, unit="ns")
             if env.in_reset:
-                self.low(CONTROL_OUTPUTS + ("s_apb_prdata",), f"reset cycle {env.cycle}")
+                self.low(CONTROL_OUTPUTS + ("s_apb_prdata",), "in reset")
                 continue
             cycle = env.cycle + 2 - env.release_cycle
             if cycle == 1:
-                self.low(CONTROL_OUTPUTS, "first cycle after reset")
+                self.low(CONTROL_OUTPUTS, "in the first cycle after reset")
             else:
                 self.cycles_known += 1
                 self.all_known(cycle)
@@ -93,7 +86,7 @@ async def mesh_reset_from_x(dut):
         getattr(dut, name).value = value
     env = MeshRouterEnv(dut, *CENTRE)
     rng = env.random
-    watch = Watch(dut, env)
+    watch = Watch(env)
     watcher = cocotb.start_soon(watch.run())
 
     # Reset from the first instant, released with the setup phase of a
@@ -110,7 +103,7 @@ async def mesh_reset_from_x(dut):
     await RisingEdge(dut.clk)
     ready, error, data = level(dut.s_apb_pready), level(dut.s_apb_pslverr), level(dut.s_apb_prdata)
     expected = regs.config_value(*CENTRE, 8, 8)
-    watch.check(
+    env.check(
         ready == 1 and error == 0 and data == expected,
         f"CONFIG read set up in the first cycle: PREADY {ready}, PSLVERR {error}, PRDATA {data}, "
         f"expected 1, 0, {expected:#x}",
@@ -125,9 +118,8 @@ async def mesh_reset_from_x(dut):
     for k in range(STEPS):
         env.plan((env.model.step + k) & mm.STEP_MASK, [rng.randrange(NEURONS) for _ in range(rng.randint(4, 12))])
     await env.run_steps(STEPS, lambda link, step: link_events(rng, env, link, step, rng.randint(1, 6)))
-    await finish(env)
 
     watch.running = False
     await watcher
-    watch.check(watch.cycles_known > 0, "no cycle after reset was checked")
-    assert not watch.failures, f"{len(watch.failures)} failures, first: {watch.failures[0]}"
+    env.check(watch.cycles_known > 0, "no cycle after reset was checked")
+    await finish(env)
