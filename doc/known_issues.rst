@@ -114,10 +114,12 @@ follows the specification.
        meant to prove (every flit sent once on each output of its route,
        marker order on every output, credit bounds) are checked in
        simulation by the bound checkers.
-   * - Layout and netlist sign-off
+   * - Layout
      - Not run. ``make pnr`` lays out the neuron engine only. The router is
        synthesized at full size (``make synth-mesh``), and synthesis
-       estimates 187 ps to spare after layout.
+       estimates 187 ps to spare after layout. The router's netlist sign-off
+       (``make pnr-signoff-mesh``) reads the routed netlist from
+       ``build/pnr-mesh``, where the router's layout will write it.
    * - Nets above the slew limit before layout
      - The constraints set no transition limit, so synthesis leaves about
        115 high-fanout nets (head-register load enables, pair selects) for

@@ -141,6 +141,92 @@ below, and ``mesh_cover_report`` fails if one is never hit.
    * - ``contention_N`` to ``contention_L``
      - Several inputs waiting for the same output, for each output
 
+Netlist checks
+==============
+
+After the router's layout, ``make pnr-signoff-mesh`` checks its synthesized
+and routed netlists against the RTL in three steps, as the neuron engine's
+sign-off does (Phoebe-SNN neuron engine: verification, section Netlist
+checks). The target fails if any step fails or cannot run.
+
+Equivalence
+-----------
+
+The equivalence checker proves the netlist of ``make synth-mesh`` and the
+routed netlist equal to the RTL with ``PB_MACROS`` defined. The five table
+macros are compared at their pins, and the inner stages of the synthesis run
+guide the proof. Only a proof passes.
+
+Netlist simulation
+------------------
+
+The synthesized netlist runs in the simulator of record with the platform's
+standard cell models, without their timing checks, and with the macro models
+of ``dv/gate``. The bound checkers are left out, and both suites start from
+unknown values in every register and memory. The one-router environment
+reads the flit of each link on its own, because the flit register of a link
+that has not sent yet holds unknown values in the netlist. The suites are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Suite
+     - Test
+     - Checks
+   * - ``gate_mesh_random``
+     - ``mesh_random_steps``
+     - Forty steps of random tables, spikes and link events at the centre of
+       an 8 by 8 mesh, with every flit, event and counter against the model.
+   * - ``gate_mesh_reset_x``
+     - ``mesh_reset_from_x``
+     - The control outputs low at each of 8 reset cycles and in the first
+       cycle after reset, and PRDATA zero in reset. Every control output
+       known in each cycle after reset, and the event data, PRDATA and the
+       flit of a link known while their valid is high. A CONFIG read set up
+       in the first cycle after reset and answered in the second, then three
+       steps of traffic through every port against the model.
+
+The control outputs are ``s_axis_spk_tready``, ``m_axis_evt_tvalid``,
+``link_tx_valid``, ``link_rx_credit``, ``link_live_out``, ``step_req``,
+``s_apb_pready`` and ``s_apb_pslverr``. The routed netlist is not simulated,
+and its equivalence proof stands in for its simulation.
+
+Netlist results
+---------------
+
+``make pnr-signoff-mesh`` ran on the netlist of ``make synth-mesh`` and on a
+routed netlist laid out from that same netlist. The outcome is listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 28 22
+
+   * - Step
+     - Netlist
+     - Outcome
+     - Run time
+   * - Equivalence
+     - synthesized
+     - proved equal
+     - 41 s
+   * - Equivalence
+     - routed
+     - proved equal
+     - 46 s
+   * - ``gate_mesh_random``
+     - synthesized
+     - passed
+     - 107 s
+   * - ``gate_mesh_reset_x``
+     - synthesized
+     - passed
+     - 20 s
+
+In ``gate_mesh_random`` the netlist ran forty steps in 2,603 cycles and
+delivered 1,008 events to its tile, all as the model predicted.
+
 Not run
 =======
 

@@ -158,6 +158,8 @@ targets are the router's design targets.
 | Cells (of which registers), synthesis | | 23,282 (6,069) | `make synth-mesh` |
 | Macros (1 neuron table, 4 record table) | 5 | 5 | `make synth-mesh` |
 | Mutants killed (of 30, at most two waived) | 28 | 29 killed, 1 waived | `make mutants` |
+| Synthesized and routed netlists equal to the RTL | proved | proved | `make pnr-signoff-mesh` |
+| Synthesized netlist, random step run and reset from unknown values | pass | pass | `make pnr-signoff-mesh` |
 
 ## Layout
 
@@ -191,6 +193,7 @@ CI runs `bash .ci/run`, which installs the Python packages into a venv under
 | `make synth` | full-size synthesis of both blocks at 400 MHz, slow corner (`make synth-core`, `make synth-mesh` for one; outside CI) |
 | `make pnr` | synthesis, full-size layout of the neuron engine at both corners, the layout report and `make pnr-signoff` (outside CI) |
 | `make pnr-signoff` | equivalence of the synthesized and routed netlists with the RTL, a random step run on the synthesized netlist and its reset from unknown values (outside CI) |
+| `make pnr-signoff-mesh` | the same checks on the mesh router, with its routed netlist from `build/pnr-mesh` or `PNR_MESH_NETLIST` (outside CI) |
 | `make mutants-equiv` | equivalence proofs of the two mutants that no test kills (outside CI) |
 
 Synthesis, layout and equivalence run on the team's tools, which
