@@ -210,19 +210,19 @@ routed netlist laid out from that same netlist. The outcome is listed below.
    * - Equivalence
      - synthesized
      - proved equal
-     - 41 s
+     - 13 s
    * - Equivalence
      - routed
      - proved equal
-     - 46 s
+     - 14 s
    * - ``gate_mesh_random``
      - synthesized
      - passed
-     - 107 s
+     - 56 s
    * - ``gate_mesh_reset_x``
      - synthesized
      - passed
-     - 20 s
+     - 10 s
 
 In ``gate_mesh_random`` the netlist ran forty steps in 2,603 cycles and
 delivered 1,008 events to its tile, all as the model predicted.
