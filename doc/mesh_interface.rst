@@ -321,7 +321,9 @@ grant at one router to the grant of the same flit at the next. Each
 ``link_rx_credit`` pulse frees exactly one entry, and a router returns at most
 one credit per cycle on a port. A testbench that stands in for a neighbour
 must send only against credit and only while it sees the router's
-``link_live_out`` high, must never return more credits than it has received
+``link_live_out`` high, must not send in the cycle in which its own
+``link_live_out`` first rises (the router still drops that flit, as its
+registered level is low), must never return more credits than it has received
 flits, and may return each credit with any delay of at least one cycle after
 its flit.
 
