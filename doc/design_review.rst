@@ -329,3 +329,42 @@ is run by ``make model``.
      - A credit pulse is taken only while the receiver was already seen
        live, as the specification states for the first cycle after reset.
      - ``mesh_router``: ``mesh_stray_credit_not_live``; output checker
+   * - R14
+     - A beat waits on ``m_axis_evt_tready`` when software clears TILE_EN
+       or sets FLUSH. The ejection unit withdraws it, so ``m_axis_evt_tvalid``
+       falls before the handshake, which AXI4-Stream forbids, and a tile
+       that samples the beat late sees a transfer that never completes.
+     - port protocol
+     - The event port register is emptied only by its handshake or a reset.
+       With TILE_EN clear, events behind it are sunk and markers consumed
+       around it, so the barrier never waits on a tile whose ready stays low.
+       STATUS.EVT_WAITING shows the beat, and EMPTY counts it only while
+       TILE_EN is set.
+     - ``mesh_modes``: ``modes_tile_disable_beat_waiting``,
+       ``modes_flush_beat_waiting``, ``modes_blocked_tile_disabled``;
+       ``mesh_regs``: ``regs_status_evt_waiting``; stream rule in the
+       ejection and top-level checkers and on every tile of the mesh
+       testbenches, with no waiver
+   * - R15
+     - A STEP write that keeps S is taken while marker(S) waits in the
+       ejection queue behind a beat the tile has not taken. The marker is
+       consumed after the write, counts as sent for the written step, and
+       completes its barrier before that step's events have been delivered.
+     - contract violation
+     - A STEP write is taken only while STATUS.EMPTY is set, besides RUN and
+       BUSY clear, so no marker of the old step can be left in an input
+       buffer or the ejection queue.
+     - ``mesh_errors``, ``mesh_errors_small``:
+       ``apb_step_write_marker_waiting`` (fails on the earlier RTL),
+       ``apb_step_write_not_empty``
+   * - R16
+     - With the R15 fix, a STEP write that keeps S, set up in the cycle
+       after the last input feeding the local output took marker(S), finds
+       the router empty and is taken. The switch sends marker(S) into
+       ejection one cycle later, and its consumption sets the local sent
+       flag of the new barrier.
+     - contract violation
+     - The local sent flag is set only by a marker that the local output
+       sent since the last completion, STEP write or FLUSH.
+     - ``mesh_errors``: ``apb_step_write_marker_in_flight``; barrier checker
+       ``a_local_sent_after_issue``; proof ``mesh_barrier``
