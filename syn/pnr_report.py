@@ -19,7 +19,11 @@ FIGURE_NAMES = [
     "cell_area_um2", "macro_area_um2", "utilization_pct", "cell_density_pct",
 ]
 
-MACROS_EXPECTED = 98
+# Macros of each block, as synthesis counts them
+MACROS_EXPECTED = {
+    "pb_core":        98,
+    "pb_mesh_router": 5,
+}
 
 STAGE_TIME = re.compile(
     r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*Peak memory: (\d+)KB")
@@ -101,12 +105,14 @@ def stage_times(log_dir):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("work", type=Path, help="layout folder of the flow")
-    parser.add_argument("--variant", default="asap7/pb_core/base")
+    parser.add_argument("--design", default="pb_core", choices=sorted(MACROS_EXPECTED))
     arguments = parser.parse_args()
 
-    reports = arguments.work / "reports" / arguments.variant
-    results = arguments.work / "results" / arguments.variant
-    logs = arguments.work / "logs" / arguments.variant
+    variant = Path("asap7", arguments.design, "base")
+    reports = arguments.work / "reports" / variant
+    results = arguments.work / "results" / variant
+    logs = arguments.work / "logs" / variant
+    macros_expected = MACROS_EXPECTED[arguments.design]
 
     try:
         figures = read_figures(reports / "6_pnr_figures.rpt")
@@ -145,8 +151,8 @@ def main():
     row("Unrouted nets", f"{figures['unrouted_nets']:.0f}", "0", figures["unrouted_nets"] == 0)
     row("Cells", f"{figures['cells']:,.0f}")
     row("Registers", f"{figures['registers']:,.0f}")
-    row("Macros", f"{figures['macros']:.0f}", str(MACROS_EXPECTED),
-        figures["macros"] == MACROS_EXPECTED)
+    row("Macros", f"{figures['macros']:.0f}", str(macros_expected),
+        figures["macros"] == macros_expected)
     row("Core area (um2)", f"{figures['core_area_um2']:,.0f}")
     row("Cell area (um2)", f"{figures['cell_area_um2']:,.0f}")
     row("Macro area (um2)", f"{figures['macro_area_um2']:,.0f}")
