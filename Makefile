@@ -98,9 +98,10 @@ synth-mesh:
 # ============================================================================
 # Layout
 # ============================================================================
-# Full-size layout at both corners, figures in build/pnr/figures.txt
+# Full-size layouts at both corners, pb_core first, figures in
+# build/pnr/figures.txt and build/pnr-mesh/figures.txt
 .PHONY: pnr
-pnr: pnr-layout
+pnr: pnr-layout pnr-layout-mesh
 
 # ============================================================================
 # Formal proofs
