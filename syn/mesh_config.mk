@@ -33,8 +33,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # ============================================================================
 # Floorplan
 # ============================================================================
-export DIE_AREA            = 0 0 220 200
-export CORE_AREA           = 5 5 215 195
+export DIE_AREA            = 0 0 190 200
+export CORE_AREA           = 5 5 185 195
 export MACRO_PLACE_HALO    = 2 2
 export MACRO_PLACEMENT_TCL = $(PB_SYN_DIR)/pnr_mesh_macros.tcl
 export PLACE_DENSITY       = 0.60
