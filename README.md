@@ -73,7 +73,7 @@ seed of each suite in the simulator of record.
 | Mutants killed (of 30, at most two waived) | 28 | 28 killed, 2 proved equivalent, none waived | `make mutants`, `make mutants-equiv` |
 
 The whole block is laid out at full size with its 98 macros, from one
-configuration and one set of constraints (Phoebe-SNN neuron engine: layout).
+configuration and one set of constraints (Phoebe-SNN layout, section 1).
 The routed figures are listed below.
 
 | Figure | Target | Measured | Target measured by |
@@ -159,6 +159,23 @@ targets are the router's design targets.
 | Macros (1 neuron table, 4 record table) | 5 | 5 | `make synth-mesh` |
 | Mutants killed (of 30, at most two waived) | 28 | 29 killed, 1 waived | `make mutants` |
 
+The whole router is laid out at full size with its five macros, from its own
+configuration and constraints (Phoebe-SNN layout, section 2). The routed
+figures are listed below.
+
+| Figure | Target | Measured | Target measured by |
+|---|---|---|---|
+| Worst setup slack, slow corner (WC) | 0 ps or more | +761 ps | `make pnr` |
+| Worst setup slack, fast corner (BC) | 0 ps or more | +1,343 ps | `make pnr` |
+| Worst hold slack, slow corner (WC) | 0 ps or more | +74 ps | `make pnr` |
+| Worst hold slack, fast corner (BC) | 0 ps or more | +16 ps | `make pnr` |
+| Reset recovery slack, WC and BC | 0 ps or more | +1,091 ps, +1,442 ps | `make pnr` |
+| Reset removal slack, WC and BC | 0 ps or more | +172 ps, +78 ps | `make pnr` |
+| DRC violations of the detailed router, unrouted nets | 0, 0 | 0, 0 | `make pnr` |
+| Cells (of which registers), after layout | | 30,867 (6,061) | `make pnr` |
+| Macros | 5 | 5 | `make pnr` |
+| Core area, utilization with macros | | 34,152 um2, 62.2 % | `make pnr` |
+
 ## Layout
 
 | Folder | Content |
@@ -189,7 +206,7 @@ CI runs `bash .ci/run`, which installs the Python packages into a venv under
 | `make formal` | the SymbiYosys proofs of the neuron engine, by k-induction at reduced size, of its bank router, the sequencer and the accumulation path (bank router and two ring banks) |
 | `make model` | the Murphi protocol models (outside CI) |
 | `make synth` | full-size synthesis of both blocks at 400 MHz, slow corner (`make synth-core`, `make synth-mesh` for one; outside CI) |
-| `make pnr` | synthesis, full-size layout of the neuron engine at both corners, the layout report and `make pnr-signoff` (outside CI) |
+| `make pnr` | synthesis, full-size layout of the neuron engine and then the mesh router at both corners, the layout report of each and its sign-off target, `make pnr-signoff` and `make pnr-signoff-mesh` (outside CI) |
 | `make pnr-signoff` | equivalence of the synthesized and routed netlists with the RTL, a random step run on the synthesized netlist and its reset from unknown values (outside CI) |
 | `make mutants-equiv` | equivalence proofs of the two mutants that no test kills (outside CI) |
 
