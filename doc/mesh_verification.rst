@@ -105,7 +105,9 @@ The suites of the router are listed below. Each runs in ``make test``.
      - Every error with its action, flag and counter, and every PSLVERR case,
        on 8 by 8 and 3 by 2 meshes, including STEP writes refused while
        marker(S) waits behind a beat the tile does not take or flits are
-       held in an input buffer
+       held in an input buffer. A STEP write that keeps S is swept one cycle
+       at a time across the marker wave, and a write taken while marker(S)
+       is still on its way to ejection must leave the local sent flag clear.
    * - ``mesh_regs``, ``mesh_regs_small``
      - Reset values and fields of every register, the table windows and the
        staging register, a table write meeting a lookup, APB wait states,

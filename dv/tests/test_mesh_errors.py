@@ -658,6 +658,187 @@ async def apb_step_write_not_empty(dut):
     env.finish()
 
 
+# ============================================================================
+# STEP write across the marker wave
+# ============================================================================
+WAVE_OFFSETS = 40
+
+# With TILE_EN clear, the write that clears RUN follows the one that sets it
+# at once, so the first setup phase that sees RUN clear is at offset 3
+FIRST_SETUP_OFFSET = 1
+RUN_CLEAR_OFFSET = 3
+
+
+async def drop_done_at_fall(env):
+    await env.wait_signal(env.dut.step_req, 0)
+    await env.drop_done()
+
+
+async def wave_access(env, tile_en, offset, write):
+    """Run step S from reset with every neighbour's marker held, and make one
+    access whose setup phase falls offset cycles into the wave: a STEP write
+    of S, or else a STATUS read. Returns the access and whether RUN was set
+    at its setup phase."""
+    for link in env.links:
+        link.program.clear()
+    env.manual_tile()
+    await env.start(step=STEP, tile_en=tile_en)
+    env.send_markers(STEP)
+    await env.stop_at(STEP + 1)
+    await env.settle()
+    address, data = (regs.STEP, STEP) if write else (regs.STATUS, 0)
+
+    # Offset 0 is the access phase of the write that sets RUN, and the
+    # marker is requested as the step starts
+    if not tile_en:
+        await env.write_ctrl(run=True, tile_en=False)
+        run_set = offset < RUN_CLEAR_OFFSET
+        if run_set:
+            await env.wait_cycles(offset - 1)
+            access = await env.apb.access(write, address, data)
+            await env.write_ctrl(run=False, tile_en=False)
+        else:
+            await env.write_ctrl(run=False, tile_en=False)
+            await env.wait_cycles(offset - RUN_CLEAR_OFFSET)
+            access = await env.apb.access(write, address, data)
+        return access, run_set
+
+    # Offset 0 is the first cycle with step_done high, and the tile drops it
+    # as soon as step_req falls
+    await env.write_ctrl(run=True, tile_en=True)
+    await env.wait_signal(env.dut.step_req, 1)
+    await env.write_ctrl(run=False, tile_en=True)
+    await env.wait_cycles(4)
+    await env.raise_done()
+    cocotb.start_soon(drop_done_at_fall(env))
+    await env.wait_cycles(offset)
+    access = await env.apb.access(write, address, data)
+    return access, False
+
+
+def in_window(env, status):
+    """EMPTY set with marker(S) seen on every input and still owed by the
+    local output."""
+    seen = regs.status_field(status, regs.STATUS_SEEN_SHIFT)
+    sent = regs.status_field(status, regs.STATUS_SENT_SHIFT)
+    inputs = regs.port_bits(env.model.live_links) | 1 << mm.LOCAL
+    return (bool(status & regs.STATUS_EMPTY) and not status & regs.STATUS_ARMED and seen == inputs
+            and not sent >> mm.LOCAL & 1)
+
+
+def barriers_allowed(probes, offset):
+    """CNT_BARRIERS a taken write may find, from the wave of the probes. A
+    completion in the setup or access phase of the write may fall either way."""
+    started = [k for k, status in probes.items() if not status & regs.STATUS_ARMED]
+    done = [k for k, status in probes.items() if status & regs.STATUS_ARMED and started and k > min(started)]
+    first_done = min(done) if done else WAVE_OFFSETS + 3
+    if offset >= first_done:
+        return {1}
+    if offset + 2 < first_done:
+        return {0}
+    return {0, 1}
+
+
+async def check_taken_write(env, allowed, note):
+    """No completion follows from the old marker, then a new step of S
+    completes the barrier once its own marker has come through."""
+    env.last_write_cycle = env.cycle
+    env.steps_started = 0
+
+    edges = regs.port_bits(env.model.edges)
+    status = await env.read_reg("STATUS")
+    sent = regs.status_field(status, regs.STATUS_SENT_SHIFT)
+    seen = regs.status_field(status, regs.STATUS_SEEN_SHIFT)
+    env.check(not sent >> mm.LOCAL & 1, f"{note}: STATUS {status:#x}, local SENT set by the old marker")
+    env.check(sent == edges, f"{note}: STATUS {status:#x}, SENT {sent:#07b}, {edges:#07b} expected")
+    env.check(seen == 0, f"{note}: STATUS {status:#x} keeps seen flags")
+    env.check(status & regs.STATUS_ARMED, f"{note}: STATUS {status:#x} not armed")
+    env.check(not status & regs.STATUS_MARKER_PENDING, f"{note}: STATUS {status:#x} keeps a marker request")
+    await env.expect_reg("STEP", STEP, note)
+    barriers = await env.read_reg("CNT_BARRIERS")
+
+    # A link marker granted as the write was taken can reach the wire after
+    # it, so the link models look for marker(S) again only from here
+    for link in env.links:
+        link.next_marker = STEP
+    env.check(barriers in allowed, f"{note}: CNT_BARRIERS {barriers}, {sorted(allowed)} allowed")
+
+    # Long enough for any marker left in ejection to have been consumed
+    await env.wait_cycles(200)
+    env.check(level(env.dut.step_req) == 0, f"{note}: step_req high with RUN clear")
+    later = await env.read_reg("STATUS")
+    env.check(later == status, f"{note}: STATUS moved from {status:#x} to {later:#x} with the router idle")
+    await env.expect_reg("STEP", STEP, f"{note}, 200 cycles on")
+    await env.expect_reg("CNT_BARRIERS", barriers, f"{note}, 200 cycles on")
+
+    # Counters of the wave cut short, as the link monitor saw it
+    env.model.counters["CNT_BARRIERS"] = barriers
+    env.model.counters["CNT_MARKERS"] = sum(link.markers_received for link in env.live_links)
+
+    env.tile_active = True
+    env.send_markers(STEP)
+    await env.write_ctrl(run=True, tile_en=env.model.tile_en)
+    await env.run_to_step(STEP + 1)
+    await env.write_ctrl(run=False, tile_en=env.model.tile_en)
+    await env.drain()
+    await env.check_counters()
+
+
+@cocotb.test()
+async def apb_step_write_marker_in_flight(dut):
+    """A STEP write keeping S, swept one cycle at a time across the marker
+    wave from the start of the step to well after the barrier, first with
+    TILE_EN clear and then with TILE_EN set. A STATUS read at the same offset
+    gives RUN, BUSY and EMPTY as the write sees them."""
+    env = MeshControlEnv(dut)
+    await env.start(step=STEP, tile_en=True)
+    await env.load_tables({}, {})
+    tally = []
+
+    for tile_en in (False, True):
+        first = 0 if tile_en else FIRST_SETUP_OFFSET
+        offsets = range(first, first + WAVE_OFFSETS)
+
+        # Probe pass
+        probes = {}
+        for offset in offsets:
+            access, _ = await wave_access(env, tile_en, offset, write=False)
+            probes[offset] = access.data or 0
+            await env.settle(100)
+
+        # Write pass
+        taken_offsets, refused_offsets, window = [], [], []
+        for offset in offsets:
+            status = probes[offset]
+            note = f"STEP write of S at offset {offset}, TILE_EN {int(tile_en)}"
+            if in_window(env, status):
+                window.append(offset)
+            access, run_set = await wave_access(env, tile_en, offset, write=True)
+            busy, empty = bool(status & regs.STATUS_BUSY), bool(status & regs.STATUS_EMPTY)
+            taken = env.model.write_step(STEP, run=run_set, busy=busy, empty=empty)
+            env.check(access.error == int(not taken),
+                      f"{note}: PSLVERR {access.error}, STATUS {status:#x} at the setup phase, RUN {int(run_set)}")
+            env.log.info("%s: STATUS %#08x, %s%s", note, status, "taken" if taken else "refused",
+                         ", marker owed with EMPTY set" if offset in window else "")
+            if taken:
+                taken_offsets.append(offset)
+                await check_taken_write(env, barriers_allowed(probes, offset), note)
+            else:
+                refused_offsets.append(offset)
+                await env.run_to_step(STEP + 1)
+                await env.drain()
+                await env.check_counters()
+
+        tally.append((tile_en, refused_offsets, taken_offsets, window))
+        env.check(set(window) & set(taken_offsets),
+                  f"no STEP write was taken with EMPTY set while marker(S) was owed, TILE_EN {int(tile_en)}")
+
+    for tile_en, refused_offsets, taken_offsets, window in tally:
+        env.log.info("TILE_EN %d: %d refused, %d taken, marker owed with EMPTY set at offsets %s", int(tile_en),
+                     len(refused_offsets), len(taken_offsets), window)
+    env.finish()
+
+
 @cocotb.test()
 async def apb_access_across_reset(dut):
     """An access phase in the first cycle after reset whose setup fell in reset."""
