@@ -314,9 +314,11 @@ class Ejection:
         """The ejection part of STATUS.EMPTY."""
         return not self.queue and (self.beat is None or not tile_en)
 
-    def clock(self, step, tile_en=True, flush=False, ready=False):
+    def clock(self, step, tile_en=True, flush=False, ready=False, issued=True):
         """One clock edge with m_axis_evt_tready at ready. Returns the beat
-        taken, or None, and whether marker(step) was consumed."""
+        taken, or None, and whether marker(step) was consumed. A marker counts
+        only when issued says that the local output has sent marker(step)
+        since the last completion, STEP write or FLUSH."""
         taken = None
         if self.beat is not None and ready:
             taken, self.beat = self.beat, None
@@ -333,7 +335,7 @@ class Ejection:
             return taken, False
         self.queue.popleft()
         if head.marker:
-            return taken, head.step == step & STEP_MASK
+            return taken, issued and head.step == step & STEP_MASK
         if tile_en:
             self.beat = event_beat(head.axon, head.step)
         else:

@@ -346,6 +346,15 @@ def test_ejection_offers_events_then_consumes_the_marker():
     assert ejection.ejected == 2 and ejection.sunk == 0
 
 
+def test_ejection_ignores_a_marker_not_sent_in_this_barrier():
+    ejection = mm.Ejection()
+    ejection.push(mm.marker_flit(0x10))
+    ejection.push(mm.marker_flit(0x10))
+    assert ejection.clock(0x10, issued=False) == (None, False)
+    assert ejection.clock(0x10, issued=True) == (None, True)
+    assert not ejection.queue
+
+
 def test_ejection_sinks_around_a_waiting_beat():
     ejection = mm.Ejection()
     ejection.push(mm.event_flit(7, 3, 0))
