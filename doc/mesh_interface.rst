@@ -880,6 +880,8 @@ STATUS.EMPTY is set. It sets S to the written value, sets ARMED and clears the
 seen, sent and hold flags and the marker requests. Otherwise it is refused
 with PSLVERR and has no effect. RUN, BUSY and EMPTY are taken in the setup
 phase of the write, as a STATUS read with the same setup phase returns them.
+A marker that the switch grants to a link output in the cycle in which the
+write takes effect still leaves on its link.
 
 The EMPTY condition keeps markers of the old step out of the new barrier. A
 marker still in an input buffer or in the ejection queue would otherwise be
