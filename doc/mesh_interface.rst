@@ -420,7 +420,10 @@ only while the output is ready. A link output is ready when its credit
 counter is above 0, its neighbour is live and it is not an edge output, and
 CTRL.FLUSH is clear. The local output is ready when the ejection queue has
 room. Inputs are picked round robin, and after a grant priority moves to the
-input after the one granted.
+input after the one granted. A head that offers an event to an output is
+granted that output at the latest in the fifth cycle in which the output is
+ready and no marker waits for it, because each of the four other inputs is
+served at most once ahead of it.
 
 One head can be granted any number of its outputs in one cycle. The granted
 bits are cleared from its pending request vector, and the head leaves its
