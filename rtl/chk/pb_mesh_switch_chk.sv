@@ -145,4 +145,54 @@ module pb_mesh_switch_chk
     assert property (loaded_q |-> switch_edge[l] == (switch_region[l] == '0));
   end
 
+  // ==========================================================================
+  // Formal properties
+  // ==========================================================================
+  // Arbitration bound of the switch proof. A head counts the cycles in which
+  // it could have taken an output and did not. Cycles in which the output is
+  // not ready or a marker waits for it neither count nor restart the count.
+  // The arbiter pointer is read from the switch by upward name.
+  localparam int unsigned WaitW = $clog2(NUM_PORTS);
+  localparam logic [WaitW-1:0] WaitMax = WaitW'(NUM_PORTS - 1);
+
+  for (genvar o = 0; o < NUM_PORTS; o++) begin : g_progress
+    logic [NUM_PORTS-1:0] priority_mask;
+    logic [    WaitW-1:0] pointer;
+
+    assign priority_mask = pb_mesh_switch.priority_q[o];
+
+    // First input the arbiter serves
+    always_comb begin
+      pointer = '0;
+      for (int i = NUM_PORTS - 1; i >= 0; i--) begin
+        if (priority_mask[i]) pointer = WaitW'(i);
+      end
+    end
+
+    a_priority_legal :
+    assert property (priority_mask inside {5'b11111, 5'b11110, 5'b11100, 5'b11000, 5'b10000,
+                                           5'b00000});
+
+    for (genvar i = 0; i < NUM_PORTS; i++) begin : g_input
+      logic             offered;
+      logic [WaitW-1:0] wait_q;
+      logic [WaitW-1:0] ahead;
+
+      assign offered = input_switch_valid[i] && input_switch_req[i][o];
+      assign ahead   = WaitW'((32'(i) + NUM_PORTS - 32'(pointer)) % NUM_PORTS);
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) wait_q <= '0;
+        else if (!offered || column[o][i]) wait_q <= '0;
+        else if (eligible[o][i]) wait_q <= wait_q + 1'b1;
+      end
+
+      a_wait_within_turn :
+      assert property (offered |-> 32'(wait_q) + 32'(ahead) <= NUM_PORTS - 1);
+
+      a_granted_by_fifth :
+      assert property (eligible[o][i] && wait_q == WaitMax |-> column[o][i]);
+    end
+  end
+
 endmodule
