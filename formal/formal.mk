@@ -2,7 +2,7 @@
 # formal/formal.mk : proof jobs
 # ============================================================================
 
-FORMAL_JOBS    := router step accumulate
+FORMAL_JOBS    := router step accumulate mesh_flow
 FORMAL_DIR     := build/formal
 FORMAL_TIMEOUT ?= 1800
 
