@@ -1,6 +1,6 @@
-=======================================
-Phoebe-SNN neuron engine: formal proofs
-=======================================
+==========================
+Phoebe-SNN: formal proofs
+==========================
 
 .. sectnum::
 
@@ -10,14 +10,17 @@ Proofs
 The formal proofs cover the parts of the accumulation path that simulation
 reaches least easily: the order and ownership of contributions in the bank
 router, the drain rule and the counters of the step sequencer, and the
-landing of every weight in its slot. They run with SymbiYosys at the reduced
-size of ``PB_SMALL`` (two banks, 32 neurons, 16 axons and 256 synapses), one
-job per proof in ``formal/``, each with its own harness. Every property is
+landing of every weight in its slot. For the mesh spike router they cover
+the flow of flits from input to outputs, their order around the barrier
+markers and the arbitration bound of the switch. They run with SymbiYosys,
+one job per proof in ``formal/``, each with its own harness. The neuron
+engine proofs run at the reduced size of ``PB_SMALL`` (two banks, 32 neurons,
+16 axons and 256 synapses), and the router proofs on a 2 by 2 mesh. Every property is
 also written as concurrent SVA at the end of the unit's bound checker, in a
 section titled "Formal properties", and runs in every simulation that binds
 the checkers.
 
-The three proofs are listed below.
+The four proofs are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -44,9 +47,15 @@ The three proofs are listed below.
      - k-induction, cover
      - unbounded, induction depth 3 and 4
      - about 10.5 min
+   * - mesh_flow
+     - ``pb_mesh_router`` without injection and register file, and
+       ``pb_mesh_switch``
+     - bounded check, k-induction, cover
+     - 12 and 14 cycles, unbounded for the switch
+     - about 14.5 min on one core, 8 min on two
 
 ``make formal`` runs every job, prints one line per proof and a closing
-count, and takes about 11 minutes on two cores. A proof passes only when
+count, and takes about 19 minutes on two cores. A proof passes only when
 every task of its job ends in PASS. A failed or undecided proof, an error and a
 time-out (1,800 s a job) all fail. The time-out is twice the longest job, so
 a loaded machine does not end a proof that would pass. The results are left
@@ -327,6 +336,277 @@ is in flight (Phoebe-SNN neuron engine: interface, section Control and
 status), and the sequencer proof shows that a taken write finds both
 in-flight counters empty, so the accumulation environment issues none.
 
+Mesh spike router
+=================
+
+Design under proof
+------------------
+
+The flow proofs take the mesh router without injection and the register
+file: the five inputs, the switch, the four link outputs, ejection and the
+barrier, wired as in ``pb_mesh_router``. The harness
+(``formal/mesh_flow_harness.sv``) stands in for the four neighbours, for
+injection, for the tile and for the register file. The mesh is 2 by 2. One
+set of tasks places the router at tile (0, 0), whose east and north ports are
+links, and the other at tile (1, 1), whose west and south ports are links, so
+every port is proved both as a link and as an edge. The buffer depths are
+constants of ``pb_mesh_pkg`` and cannot be reduced: 8 entries for a link
+input, 4 for the local input and 4 for the ejection queue.
+
+The arbitration bound is proved on ``pb_mesh_switch`` alone
+(``formal/mesh_flow_switch.sv``), with every input of the switch free.
+
+A copy leaves a link output in the cycle it is on ``link_tx_valid``, and the
+local output in the cycle the switch hands it to ejection with CTRL.FLUSH
+clear. The event port is outside the flow proofs.
+
+Harness
+-------
+
+The harness follows the rules of the router interface specification, which
+are listed below with the section of Phoebe-SNN mesh spike router: interface
+that states each one. Everything else is free in every cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 62 38
+
+   * - Assumption
+     - Rule
+   * - A neighbour sends only against its own credit count of 8, while
+       ``link_live_out`` is high and its own live level has been high for
+       this and the previous cycle.
+     - Mesh link, Cycle by cycle and Live levels
+   * - A neighbour returns one credit for each flit it has received in an
+       earlier cycle, with any delay, and none while it is not live. Its
+       counters are full again after its live level falls.
+     - Cycle by cycle and Live levels
+   * - A fall of a neighbour's live level lasts at least 5 cycles, the
+       shortest reset and the first cycle after it.
+     - Live levels and Reset
+   * - The inputs of an edge port are tied to zero.
+     - Ports and Edges
+   * - An event mask from a neighbour holds tiles of the mesh and the first
+       bit that stands for no tile, inside or outside the input's subtree.
+     - Split and subtree, narrowed to keep the proof small
+   * - A neighbour sends events of its step T, then marker(T), then moves to
+       T + 1, and sends only while T is S or S + 1 of the router. After its
+       live level falls it may send flits of any step until the next STEP
+       write.
+     - Marker wave, Barrier contract and Recovery
+   * - Injection writes events of step S from the cycle after the step's
+       handshake was first open until marker(S) is written, and marker(S) only after
+       the barrier requests it. An event mask holds only tiles of the mesh
+       and is not empty. Nothing is written while CTRL.FLUSH is set.
+     - Spike acceptance, Record walk and Marker wave
+   * - The tile raises ``step_done`` only while ``step_req`` is high and
+       holds it until ``step_req`` falls.
+     - Step start and handshake
+   * - CTRL.FLUSH is set only while RUN, BUSY and STEP_DONE are clear, and
+       cleared only once the router is empty and every neighbour has stopped
+       sending for two cycles. A neighbour stops at a free moment while
+       FLUSH is set and sends again after the STEP write.
+     - Recovery, steps 1 to 5
+   * - STEP is written only after FLUSH has been cleared, with RUN and BUSY
+       clear and the router empty, and the neighbours take the same step.
+       RUN stays clear from FLUSH until the STEP write.
+     - STEP and Recovery, steps 6 and 7
+   * - TILE_EN changes only while RUN and BUSY are clear.
+     - CTRL
+   * - STOP.ENABLE is clear.
+     - Not a rule, see the limits below
+
+Two watched events, A and B, carry the top two axon bits 10 and 11. No other
+flit sets the top axon bit, each of the two is written at most once, at a
+free moment chosen by the solver, and B is not written before A. The router
+does not look at the axon, so this loses no case of the router and keeps the
+solver off the data path.
+
+Properties
+----------
+
+The properties are listed below. The flow properties hold for A and B on
+every output, and the expected copy is the written flit with its mask cut to
+the subtree of its input and the region of the output, both taken from the
+tables of the interface specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - ``a_flow_on_route``
+     - A copy leaves only after the flit was written, and only on an output
+       whose region the cut mask reaches.
+   * - ``a_flow_copy``
+     - Each copy equals the expected copy.
+   * - ``a_flow_once``
+     - At most one copy leaves on each output.
+   * - ``a_flow_delivered``
+     - Once every input is empty and no link output register is full, every
+       output of the route has sent its copy. An output is excused when FLUSH
+       was set after the write, when the neighbour on the flit's input was
+       not live after the write, or, for that output alone, when its
+       neighbour was not live.
+   * - ``a_flow_order``
+     - When A and B entered the same input, B leaves on an output of A's
+       route only after A has left there or has been excused.
+   * - ``a_marker_closes_step``
+     - No event of step S leaves an output after marker(S) has left it.
+   * - ``a_marker_opens_step``
+     - No event of step S + 1 leaves an output before marker(S) has left it.
+   * - ``a_priority_legal``
+     - Each arbiter pointer is a legal round-robin mask.
+   * - ``a_wait_within_turn``
+     - The cycles a head has waited for an output while it could have taken
+       it, added to the inputs served before it, never pass 4.
+   * - ``a_granted_by_fifth``
+     - A head is granted an output at the latest in the fifth cycle in which
+       it offers an event to the output, the output is ready and no marker
+       waits for it (Switch section of the interface specification).
+
+The marker properties start again at every FLUSH and STEP write, and are not
+followed after a neighbour's live level has fallen until the next STEP write,
+because the barrier of the mesh stops there.
+
+Method and depth
+----------------
+
+The job ``mesh_flow`` has six tasks. The flow and order properties are
+checked by bounded model check, because k-induction would need an invariant
+over every buffer place of five inputs. A bounded check that does not reach
+its depth within the time-out fails, like an undecided proof. The tasks are
+listed below with the time each takes on one core. Together they take about
+14.5 minutes on one core and 8 minutes on two.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 26 16 12 14
+
+   * - Task
+     - Tile
+     - Method
+     - Depth
+     - Run time
+     - Result
+   * - flow_sw
+     - (0, 0)
+     - bounded, yices
+     - 12 cycles
+     - about 2.5 min
+     - PASS
+   * - flow_ne
+     - (1, 1)
+     - bounded, yices
+     - 12 cycles
+     - about 2.5 min
+     - PASS
+   * - order_sw
+     - (0, 0)
+     - bounded, yices
+     - 14 cycles
+     - about 4 min
+     - PASS
+   * - order_ne
+     - (1, 1)
+     - bounded, yices
+     - 14 cycles
+     - about 4.5 min
+     - PASS
+   * - arbiter
+     - free
+     - k-induction, yices
+     - unbounded, induction depth 3
+     - 4 s
+     - PASS
+   * - cover
+     - (0, 0)
+     - cover, yices
+     - up to 16 cycles
+     - about 1 min
+     - PASS
+
+The cover statements and the cycle in which each was first reached are
+listed below. A watched flit first leaves in cycle 6, and a link input can
+hold 8 flits from cycle 10, so the flow tasks reach a full buffer. The first
+event of step S + 1 leaves in cycle 12, after a whole barrier, so the order
+tasks check both marker properties on a completed barrier.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 50 16
+
+   * - Cover
+     - Event
+     - Cycle
+   * - ``c_watch_local``
+     - A leaves on the local output
+     - 6
+   * - ``c_recovery``
+     - A STEP write after FLUSH
+     - 6
+   * - ``c_watch_link``
+     - A leaves on a link output
+     - 7
+   * - ``c_order_pair``
+     - B leaves on an output after A, from the same input
+     - 7
+   * - ``c_watch_multicast_delivered``
+     - A, with two or more outputs, has left on all of them and the router
+       is empty
+     - 8
+   * - ``c_next_step_after_marker``
+     - An event of step S + 1 leaves an output after marker(S)
+     - 12
+
+Each property was also shown to fail on a copy of the RTL with one planted
+fault, as listed below. The delivery fault was run with the other flow
+properties removed, because ``a_flow_order`` catches it as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 30 20
+
+   * - Fault
+     - Caught by
+     - Cycle
+   * - The switch does not cut the copy's mask to the output's region
+     - ``a_flow_copy``
+     - 6
+   * - An input requests every output of its subtree, whatever the mask
+     - ``a_flow_on_route``
+     - 6
+   * - An input keeps the granted bits in the head's pending vector
+     - ``a_flow_once``
+     - 7
+   * - A head leaves its input at its first grant
+     - ``a_flow_delivered``
+     - 7
+   * - An input loads its head from a new write while older flits wait in
+       its store
+     - ``a_flow_order``
+     - 8
+   * - An input never holds after marker(S)
+     - ``a_marker_opens_step``
+     - 7
+   * - The north marker does not wait for the local input
+     - ``a_marker_closes_step``
+     - 10
+   * - The arbiters serve the lowest input first
+     - ``a_wait_within_turn``
+     - 4
+
+Limits
+------
+
+The flow and order properties are bounded, so a trace longer than the depth
+is not checked. Credit counters, input overflow, the hold of an input and
+barrier completion are proved apart, on single units. The router's own reset
+within a trace, STOP, STEP writes outside recovery, injection, the register
+file and the event port are outside the proofs. Only corner routers of a
+2 by 2 mesh are proved, so no router has four links.
+
 Properties in simulation
 ========================
 
@@ -363,3 +643,22 @@ The checker sections that carry the proof properties are listed below.
 These sections read unit signals outside their port lists by upward name, so
 the bind statements are unchanged. They pass in the ``top_accum``,
 ``top_step`` and ``unit_ring_bank`` suites.
+
+The checker sections of the mesh router are listed below. They pass in every
+``mesh_*`` suite.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Checker
+     - Properties
+   * - ``pb_mesh_router_chk``
+     - One event watched at a time, on an input that rotates every cycle,
+       followed by its place in the input buffer: its cut mask and request
+       vector at the write, the head it becomes, one grant per output with
+       the expected copy, its copies on the link registers, and no pop before
+       every copy is granted unless FLUSH is set. The marker properties of
+       the flow proof, while the link traffic keeps to the barrier protocol.
+   * - ``pb_mesh_switch_chk``
+     - The arbitration bound and pointer properties of the switch proof.
