@@ -561,8 +561,8 @@ tasks check both marker properties on a completed barrier.
      - 12
 
 Each property was also shown to fail on a copy of the RTL with one planted
-fault, as listed below. The delivery fault was run with the other flow
-properties removed, because ``a_flow_order`` catches it as well.
+fault, as listed below. Where another property catches the fault first, the
+named one was checked with the others removed.
 
 .. list-table::
    :header-rows: 1
@@ -594,8 +594,12 @@ properties removed, because ``a_flow_order`` catches it as well.
      - ``a_marker_closes_step``
      - 10
    * - The arbiters serve the lowest input first
-     - ``a_wait_within_turn``
-     - 4
+     - ``a_wait_within_turn``, and ``a_granted_by_fifth`` with the other
+       two removed
+     - 4 and 6
+   * - The pointer takes the granted input instead of the one after it
+     - ``a_priority_legal``
+     - 3
 
 Limits
 ------
