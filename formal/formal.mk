@@ -2,9 +2,14 @@
 # formal/formal.mk : proof jobs
 # ============================================================================
 
-FORMAL_JOBS    := router step accumulate mesh_credit mesh_hold mesh_barrier
+# The longest jobs come first, so they start first when the jobs run side by
+# side.
+FORMAL_JOBS    := accumulate mesh_flow router step mesh_credit mesh_hold mesh_barrier
 FORMAL_DIR     := build/formal
 FORMAL_TIMEOUT ?= 1800
+
+# tasks of one job that run at once
+FORMAL_TASK_JOBS ?= 2
 
 TOOLS_NEEDED += sby yosys
 
@@ -12,7 +17,7 @@ TOOLS_NEEDED += sby yosys
 # undecided proof, an error and a time-out all fail. The job name arrives as
 # $1, and a job with tasks leaves one run folder per task.
 FORMAL_RUN = rm -rf ../$(FORMAL_DIR)/$$1 ../$(FORMAL_DIR)/$$1_* \
-             && timeout $(FORMAL_TIMEOUT) sby -f --prefix ../$(FORMAL_DIR)/$$1 $$1.sby \
+             && timeout $(FORMAL_TIMEOUT) sby -f -j $(FORMAL_TASK_JOBS) --prefix ../$(FORMAL_DIR)/$$1 $$1.sby \
              && found=0 \
              && for run in ../$(FORMAL_DIR)/$$1 ../$(FORMAL_DIR)/$$1_*; do \
                     test -f $$run/config.sby || continue; \
