@@ -89,32 +89,53 @@ module mesh_barrier_harness
   // ==========================================================================
   // Environment
   // ==========================================================================
-  logic clear;
-  logic local_owed_q;
+  logic       clear;
+  logic       local_owed_q;
+  logic [2:0] stale_count_q;
+  logic       stale_taken;
 
   assign clear = barrier_regs_complete || regs_barrier_step_write || regs_ctrl_flush;
 
-  // Marker(S) sent on the local output and not yet consumed. Flush rule:
-  // FLUSH empties the ejection queue.
+  // Ejection takes markers in the order the local output sent them, so a
+  // marker sent before the last clear leaves ahead of the current one
+  assign stale_taken = eject_barrier_marker && stale_count_q != '0;
+
+  // Marker(S) of the current barrier sent on the local output and not yet
+  // consumed. A STEP write turns it, or one sent in the cycle of the write,
+  // into a stale marker that is still on its way. Flush rule: FLUSH empties
+  // the ejection queue.
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) local_owed_q <= 1'b0;
-    else if (regs_ctrl_flush) local_owed_q <= 1'b0;
-    else if (switch_barrier_marker_sent[PORT_LOCAL]) local_owed_q <= 1'b1;
-    else if (eject_barrier_marker && eject_barrier_marker_step == barrier_step)
+    if (!rst_n) begin
+      local_owed_q  <= 1'b0;
+      stale_count_q <= '0;
+    end else if (regs_ctrl_flush) begin
+      local_owed_q  <= 1'b0;
+      stale_count_q <= '0;
+    end else if (clear) begin
       local_owed_q <= 1'b0;
+      stale_count_q <= stale_count_q - 3'(stale_taken)
+                     + 3'(local_owed_q && !eject_barrier_marker)
+                     + 3'(switch_barrier_marker_sent[PORT_LOCAL]);
+    end else begin
+      stale_count_q <= stale_count_q - 3'(stale_taken);
+      if (switch_barrier_marker_sent[PORT_LOCAL]) local_owed_q <= 1'b1;
+      else if (eject_barrier_marker && !stale_taken) local_owed_q <= 1'b0;
+    end
   end
 
   always_comb begin
     // Marker wave rule: the switch sends a marker only on request
     assume ((switch_barrier_marker_sent & ~barrier_switch_marker_req) == '0);
 
-    // Marker wave rule: ejection consumes marker(S) only after the local
-    // output sent it
-    if (eject_barrier_marker && eject_barrier_marker_step == barrier_step) assume (local_owed_q);
+    // Marker wave rule: ejection consumes only markers that the local output
+    // sent, and the current one is marker(S)
+    if (eject_barrier_marker) assume (stale_count_q != '0 || local_owed_q);
+    if (eject_barrier_marker && !stale_taken) assume (eject_barrier_marker_step == barrier_step);
 
-    // Recovery rule: STEP is written once the router is empty, so no marker
-    // is requested or on its way to ejection
-    if (regs_barrier_step_write) assume (!local_owed_q && barrier_switch_marker_req == '0);
+    // Ejection rule: a marker left on its way by a STEP write has no event
+    // ahead of it, so it is consumed before the next step can send its own
+    if (switch_barrier_marker_sent[PORT_LOCAL]) assume (stale_count_q == '0);
+    if (regs_barrier_step_write) assume (stale_count_q == '0);
   end
 
   // Edges rule: the flags come from the straps, loaded once after reset
@@ -146,8 +167,7 @@ module mesh_barrier_harness
       consumed_q <= 1'b0;
     end else begin
       sent_q <= sent_q | switch_barrier_marker_sent;
-      consumed_q <= consumed_q
-                 || (eject_barrier_marker && eject_barrier_marker_step == barrier_step);
+      consumed_q <= consumed_q || (eject_barrier_marker && !stale_taken);
     end
   end
 
@@ -170,6 +190,10 @@ module mesh_barrier_harness
   a_owed_after_send :
   assert property (@(posedge clk) !rst_n || !local_owed_q || (sent_q[PORT_LOCAL] && !consumed_q));
 
+  a_stale_before_send :
+  assert property (@(posedge clk) !rst_n || stale_count_q == '0
+      || (!sent_q[PORT_LOCAL] && !local_owed_q && !consumed_q));
+
   a_consumed_after_send :
   assert property (@(posedge clk) !rst_n || !consumed_q || sent_q[PORT_LOCAL]);
 
@@ -187,6 +211,9 @@ module mesh_barrier_harness
 
   c_complete_inner :
   cover property (@(posedge clk) rst_n && barrier_regs_complete && switch_edge == '0);
+
+  c_stale_same_step :
+  cover property (@(posedge clk) rst_n && stale_taken && eject_barrier_marker_step == barrier_step);
 
   c_complete_twice :
   cover property (@(posedge clk) rst_n && barrier_regs_complete && barrier_step == STEP_W'(1));
