@@ -12,7 +12,8 @@ reaches least easily: the order and ownership of contributions in the bank
 router, the drain rule and the counters of the step sequencer, and the
 landing of every weight in its slot. For the mesh spike router they cover
 the flow of flits from input to outputs, their order around the barrier
-markers and the arbitration bound of the switch. They run with SymbiYosys,
+markers, the arbitration bound of the switch, the link credits, the hold of
+an input and the completion of the barrier. They run with SymbiYosys,
 one job per proof in ``formal/``, each with its own harness. The neuron
 engine proofs run at the reduced size of ``PB_SMALL`` (two banks, 32 neurons,
 16 axons and 256 synapses), and the router proofs on a 2 by 2 mesh. Every property is
@@ -20,7 +21,7 @@ also written as concurrent SVA at the end of the unit's bound checker, in a
 section titled "Formal properties", and runs in every simulation that binds
 the checkers.
 
-The four proofs are listed below.
+The seven proofs are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -53,6 +54,21 @@ The four proofs are listed below.
      - bounded check, k-induction, cover
      - 12 and 14 cycles, unbounded for the switch
      - about 14.5 min on one core, 8 min on two
+   * - mesh_credit
+     - ``pb_mesh_output`` linked to a ``pb_mesh_input``
+     - k-induction, cover
+     - unbounded, induction depth 5
+     - about 20 s
+   * - mesh_hold
+     - ``pb_mesh_input``, link and local port
+     - k-induction, cover
+     - unbounded, induction depth 4
+     - about 25 s
+   * - mesh_barrier
+     - ``pb_mesh_barrier``
+     - k-induction, cover
+     - unbounded, induction depth 4
+     - about 2 s
 
 ``make formal`` runs every job, prints one line per proof and a closing
 count, and takes about 19 minutes on two cores. A proof passes only when
@@ -610,6 +626,328 @@ barrier completion are proved apart, on single units. The router's own reset
 within a trace, STOP, STEP writes outside recovery, injection, the register
 file and the event port are outside the proofs. Only corner routers of a
 2 by 2 mesh are proved, so no router has four links.
+
+Mesh router units
+=================
+
+Three unit proofs cover the link credits, the barrier hold of an input and
+the completion of the marker barrier. Each job in ``formal/`` has its own
+harness, which drives the unit's ports only as the mesh router interface
+specification allows. Every assumption names the rule it stands for, in the
+sections of Phoebe-SNN mesh spike router: interface. The proofs run at the
+smallest size the units allow. The link buffer depth (``LINK_DEPTH``, 8) and
+the local input depth (``LOCAL_DEPTH``, 4) are fixed in ``pb_mesh_pkg``, so
+they are proved at their product values. Where a unit takes the mesh size,
+or a harness builds region masks, the mesh is 2 by 2.
+
+The jobs are listed below, with the run time of each task on one core.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 26 14 14 14 16
+
+   * - Job
+     - Design under proof
+     - Task
+     - Method
+     - Depth
+     - Run time
+   * - mesh_credit
+     - ``pb_mesh_output`` linked to a west ``pb_mesh_input``
+     - prove
+     - k-induction with bitwuzla
+     - unbounded, induction depth 5
+     - about 3 s
+   * -
+     -
+     - cover
+     - cover with yices
+     - up to 30 cycles
+     - about 16 s
+   * - mesh_hold
+     - ``pb_mesh_input``, west port
+     - link
+     - k-induction with bitwuzla
+     - unbounded, induction depth 4
+     - about 5 s
+   * -
+     - ``pb_mesh_input``, local port
+     - local
+     - k-induction with bitwuzla
+     - unbounded, induction depth 4
+     - about 2 s
+   * -
+     -
+     - cover_link, cover_local
+     - cover with yices
+     - up to 30 cycles
+     - about 14 s and 3 s
+   * - mesh_barrier
+     - ``pb_mesh_barrier``
+     - prove
+     - k-induction with bitwuzla
+     - unbounded, induction depth 4
+     - about 1 s
+   * -
+     -
+     - cover
+     - cover with yices
+     - up to 20 cycles
+     - about 1 s
+
+Every task ends in PASS. A job with tasks runs them in parallel under
+``make formal``, and the three jobs together take about 30 s on two cores.
+On a loaded machine the cover tasks of mesh_credit and mesh_hold took up to
+about 1 minute.
+
+Link credits
+------------
+
+The harness connects a link output of one router to the west input of the
+next, at (1, y) of the mesh, with the flops of the link as they stand in the
+RTL, so the credit loop runs cycle by cycle as in section Cycle by cycle.
+The live level of the receiving router is a flop of the harness. Both
+routers are reset at free times, independently. The assumptions are listed
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Assumption
+     - Rule
+   * - Both routers start in reset, and every reset pulse lasts at least 4
+       cycles.
+     - Live levels, and Reset
+   * - The switch grants the output only while ``output_switch_ready`` is
+       high.
+     - Switch
+   * - The receiver's switch grants only a valid head, and only outputs that
+       the head still requests.
+     - Switch
+   * - The position of the receiver is constant.
+     - Edges
+
+The sender's flits, FLUSH of both routers, the receiver's grants, barrier
+step and release are otherwise free in every cycle. The properties are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - ``a_counter_range``
+     - The credit counter stays within 0 to 8.
+   * - ``a_send_has_credit``
+     - The output sends only while its counter is above 0.
+   * - ``a_no_write_when_full``, ``a_occupancy_range``
+     - The receiving input never writes into a full buffer and never holds
+       more than 8 entries.
+   * - ``a_credits_kept``
+     - While both routers are out of reset and each has registered the
+       other's live level, the counter, the output register, the input
+       register, the buffer, the credit pulse and the sender's credit register
+       hold exactly 8 credits between them.
+
+The cover task reaches a send that takes the last credit (cycle 14), a
+credit pulse with the counter at 0 (cycle 15), a full receiving buffer
+(cycle 17) and a send after a later reset of the receiver (cycle 12).
+
+Barrier hold
+------------
+
+The harness drives one input, either the west link input or the local input,
+on a 2 by 2 mesh at a free position. On the link, a neighbour model sends
+against its own credit counter, which is full after either router's reset,
+and takes a credit as soon as its pulse arrives. It may send later than it
+could, so it stands for every sender with a longer credit latency. The
+assumptions are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Assumption
+     - Rule
+   * - Both routers start in reset, and every reset pulse lasts at least 4
+       cycles.
+     - Live levels, and Reset
+   * - The neighbour sends only against credit and only while it sees this
+       router's ``link_live_out`` high.
+     - Cycle by cycle
+   * - The switch grants only a valid head, and only outputs that the head
+       still requests.
+     - Switch
+   * - The position of the router is constant.
+     - Edges
+
+Barrier step, release and FLUSH are free in every cycle, and so are the
+contents of every flit and the valid of the local input. The properties are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - ``a_hold_offers_nothing``
+     - A holding input offers no head to the switch.
+   * - ``a_hold_no_pop``
+     - A holding input removes nothing from its buffer unless FLUSH is set.
+   * - ``a_hold_head_stable``, ``a_hold_read_ptr_stable``,
+       ``a_hold_entry_stable``, ``a_hold_only_writes``
+     - After a holding cycle without FLUSH, with the neighbour still live,
+       the head and every occupied store entry are unchanged, the read
+       pointer has not moved and the occupancy has grown only by the write.
+   * - ``a_credits_bound``
+     - On the link, the neighbour's credits, the input register, the buffer
+       and the credit pulse never hold more than 8 credits.
+
+A flit that the neighbour sends before the router has registered its live
+level is dropped with its credit, which the specification allows, so the
+credit sum is a bound here and not an equality. For the induction the harness
+also proves that no write finds the buffer full and that the store pointers
+agree with its count. The cover tasks reach a held
+event at the head (cycle 10 on the link, 8 on the local input), a write while
+holding (11, 9), a full buffer while holding (17, 11) and a release with an
+event at the head (10, 8).
+
+Barrier completion
+------------------
+
+The harness drives ``pb_mesh_barrier`` alone. The tile, the registers and the
+seen flags of the inputs are free. The harness keeps, for the current barrier,
+the outputs whose marker the switch has sent and whether ejection has consumed
+marker(S). Both clear with the unit's flags, at completion, at a STEP write
+and under FLUSH. The assumptions are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Assumption
+     - Rule
+   * - The switch sends a marker on an output only while the barrier
+       requests it there.
+     - Marker wave
+   * - Ejection consumes marker(S) only after the local output has sent it,
+       and FLUSH empties the ejection queue.
+     - Marker wave, and Run, stop and flush
+   * - Ejection consumes the markers of the local output in the order they
+       were sent. One left on its way by a STEP write has no event ahead of
+       it, so it is consumed before the local output sends the next marker
+       and before a further STEP write.
+     - Ejection, and STEP
+   * - The edge flags are constant from the second cycle after reset.
+     - Edges
+
+The properties are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - ``a_complete_link_sent``
+     - At completion every link output has sent marker(S) in this barrier or
+       is an edge output.
+   * - ``a_complete_local_sent``, ``a_complete_local_consumed``
+     - At completion the local output has sent marker(S) and ejection has
+       consumed it.
+
+For the induction the harness also proves that its record of sent markers
+matches the unit's issued flags, its consumed flag the local sent flag, and
+that no marker of the current barrier is sent or consumed while a stale one
+is on its way. The cover task reaches a stale marker of step S consumed after
+a STEP write (cycle 4), a completion at a corner of a 2 by 2 mesh (cycle 5),
+one with no edge output (cycle 5) and a second completion (cycle 6).
+
+Vacuity
+-------
+
+Besides the covers, each proof was run against faults planted in a scratch
+copy of the RTL, outside the repository. Every fault makes its proof fail,
+and a bounded check with the same harness finds the counterexample listed
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 32 18
+
+   * - Fault
+     - Property violated
+     - Cycle
+   * - Output ready set from the present counter instead of the next one
+     - ``a_send_has_credit``
+     - 15
+   * - Input credit returned for every write as well as every pop
+     - ``a_credits_kept``
+     - 10
+   * - Input offers its head while holding
+     - ``a_hold_offers_nothing``
+     - 8
+   * - Input drops an empty-request head while holding
+     - ``a_hold_no_pop``
+     - 8
+   * - Barrier takes an ejected marker of any step as the local one
+     - ``a_complete_local_consumed``
+     - 3
+   * - Barrier counts the north output as sent from the start
+     - ``a_complete_link_sent``
+     - 5
+   * - Barrier counts a consumed marker(S) that the local output sent before
+       a STEP write (the RTL before the fix of design review row R16)
+     - ``a_complete_local_consumed``
+     - 5
+
+The bounded checks of the barrier faults leave out the four strengthening
+assertions, so the completion properties themselves are seen to fail. With
+them, the proof fails on ``a_local_sent_matches`` in the base case for the
+first fault and in the induction step for the second.
+
+Limits
+------
+
+The link proofs use a non-edge port on both ends, so an edge output and an
+edge input are left to simulation (``a_edge_silent`` and ``a_edge_ignored``).
+Flit contents are free but are not checked here. Order, loss and duplication
+belong to the flow proof. The barrier proof assumes that a marker left on its
+way to ejection by a STEP write is consumed before the next local marker is
+sent, which holds because nothing is ahead of it in ejection and the next
+marker needs a new step.
+
+Properties in simulation
+------------------------
+
+The proof properties run in every simulation that binds the checkers, in the
+section titled "Formal properties" of each checker or in an assertion that
+already stated them, as listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Checker
+     - Properties
+   * - ``pb_mesh_output_chk``
+     - ``a_send_has_credit`` (new), with ``a_counter_range`` and the sender's
+       share of the link credits in ``a_in_flight``
+   * - ``pb_mesh_input_chk``
+     - ``a_hold_keeps_store`` (new), with ``a_no_write_when_full``,
+       ``a_occupancy_range``, the receiver's share of the credits in
+       ``a_credit_invariant``, and the hold in ``a_valid_head``,
+       ``a_no_grant_holding``, ``a_holding_keeps_head``, ``a_head_stable``
+       and ``a_entry_keep``
+   * - ``pb_mesh_barrier_chk``
+     - ``a_complete_after_ejection`` (new), with ``a_complete_all_sent``,
+       ``a_link_sent_flag`` and ``a_local_sent_after_issue``
+
+The credit sum of a whole link needs both of its ends, so simulation checks
+it in the testbench's link checker of the mesh grid suites, as the number of
+flits outstanding against 8 credits.
 
 Properties in simulation
 ========================
