@@ -96,6 +96,12 @@ VERILATOR_FLAGS += --coverage-line --coverage-user
 VERILATOR_PLUSARGS += +verilator+coverage+file+$(SIM_DIR)/coverage.dat
 endif
 
+# Optimization of the model's fast path, -Os unless set
+VERILATOR_OPT_FAST ?=
+ifneq ($(VERILATOR_OPT_FAST),)
+VERILATOR_FLAGS += -MAKEFLAGS OPT_FAST=$(VERILATOR_OPT_FAST)
+endif
+
 # +verilator+rand+reset+2 draws every register and memory from the seed
 VERILATOR_PLUSARGS += +verilator+seed+$(SEED) \
                       +verilator+rand+reset+$(if $(filter 1,$(RANDOM_INIT)),2,0)
