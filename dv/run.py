@@ -30,6 +30,7 @@ OPTIONAL_KEYS = {
     "timeout_s",
     "random_init",
     "expect_fail",
+    "verilator_opt",
 }
 DEFAULT_TIMEOUT_S = 300
 
@@ -73,6 +74,8 @@ def load_suite(path):
     config.setdefault("simulators", ["sim"])
     if not set(config["simulators"]) <= set(SIMULATORS):
         raise ValueError(f"simulators must be taken from {list(SIMULATORS)}")
+    if not re.fullmatch(r"(-O[0-3s])?", config.get("verilator_opt", "")):
+        raise ValueError("verilator_opt must be one of -O0 to -O3 or -Os")
     if not isinstance(config["seed"], int) or config["seed"] < 1:
         raise ValueError("seed must be a positive integer")
     for entry in config.get("expect_fail", []):
@@ -124,6 +127,7 @@ def make_command(job, args):
         f"TEST_MODULES={','.join(job.modules)}",
         f"SEED={seed}",
         f"RANDOM_INIT={int(bool(random_init))}",
+        f"VERILATOR_OPT_FAST={config.get('verilator_opt', '')}",
     ]
 
 
@@ -231,6 +235,37 @@ def read_results(path, config, simulator):
 
 
 # ============================================================================
+# Order
+# ============================================================================
+def build_key(job):
+    config = job.config
+    return (
+        job.simulator,
+        config["toplevel"],
+        tuple(config["filelists"]),
+        tuple(config.get("sources", [])),
+        tuple(as_pairs(config.get("defines", []))),
+        tuple(as_pairs(config.get("parameters", {}))),
+        config.get("verilator_opt", ""),
+    )
+
+
+def builds_first(jobs):
+    """Starts one job of every distinct model before the jobs that repeat a build.
+
+    A suite that compiles the same model as an earlier one then finds its
+    objects in the compiler cache, instead of compiling them alongside."""
+    seen = set()
+    first = []
+    repeats = []
+    for job in jobs:
+        key = build_key(job)
+        (repeats if key in seen else first).append(job)
+        seen.add(key)
+    return first + repeats
+
+
+# ============================================================================
 # Command line
 # ============================================================================
 def select_suites(folder, patterns):
@@ -282,6 +317,7 @@ def main():
             if name in config["simulators"]
         ]
 
+    jobs = builds_first(jobs)
     passed = 0
     expected_failures = 0
     start = time.monotonic()
