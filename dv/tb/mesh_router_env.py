@@ -3,11 +3,14 @@
 # ============================================================================
 
 import logging
+import os
 import random
 from collections import deque
+from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import Event, FallingEdge, RisingEdge
 from cocotb_coverage.coverage import CoverPoint, coverage_db
 from cocotbext.apb import ApbBus, ApbMaster
@@ -59,8 +62,17 @@ def cover(name):
     pass
 
 
+def cover_export():
+    """Write the cover points beside the results file of the run."""
+    results = os.environ.get("COCOTB_RESULTS_FILE")
+    folder = Path(results).parent if results else Path("build") / "coverage"
+    folder.mkdir(parents=True, exist_ok=True)
+    coverage_db.export_to_xml(filename=str(folder / "cover_points.xml"))
+
+
 def cover_report(log):
     """Log every bin of the router's cover point. Returns the bins never hit."""
+    cover_export()
     point = coverage_db["mesh.router"]
     log.info("cover mesh.router: %d of %d bins", point.coverage, point.size)
     missing = []
@@ -494,7 +506,9 @@ class MeshRouterEnv:
         self.event_ready = 0
         self.event_offer = None
 
-        dut.rst_n.value = 0
+        # The clock rises as it starts, and Verilator starts rst_n at a random
+        # level, so reset is driven at once to hold the checkers off that edge
+        dut.rst_n.value = Immediate(0)
         dut.tile_x.value = x
         dut.tile_y.value = y
         dut.step_done.value = 0
@@ -530,6 +544,7 @@ class MeshRouterEnv:
             self.fail(message)
 
     def finish(self):
+        cover_export()
         counts = ", ".join(f"{name} {value}" for name, value in self.model.counters.items() if value)
         self.log.info("cycle %d, model counters: %s", self.cycle, counts or "none")
         assert not self.failures, f"{len(self.failures)} mismatches, first: {self.failures[0]}"
