@@ -148,7 +148,8 @@ mutants-equiv:
 # Coverage
 # ============================================================================
 # Every suite runs on Verilator with line and branch coverage. The merged
-# data and the list of uncovered lines are written to build/cov.
+# data and the list of uncovered lines of each block are written to
+# build/cov/pb_core and build/cov/router.
 .PHONY: coverage
 coverage:
 	$(PYTHON) dv/coverage_report.py -j $(JOBS)

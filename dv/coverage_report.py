@@ -13,6 +13,7 @@ import time
 import tomllib
 import xml.etree.ElementTree as ElementTree
 from collections import defaultdict
+from dataclasses import dataclass
 from pathlib import Path
 
 import yaml
@@ -21,13 +22,29 @@ ROOT = Path(__file__).resolve().parents[1]
 SUITE_DIR = ROOT / "dv" / "suites"
 RUN_DIR = ROOT / "build" / "sim"
 RTL_GLOBS = ("rtl/*.sv", "rtl/common/*.sv")
-
-# Coverage is measured for the neuron engine. The mesh router's suites and
-# RTL are left out until its coverage closure is run.
-SUITE_GLOBS = ("top_*", "unit_*")
-RTL_LEFT_OUT = "rtl/pb_mesh_*"
-PLAN_GLOB = "doc/verification*.rst"
 MINIMUM_PERCENT = 90.0
+
+
+@dataclass(frozen=True)
+class Block:
+    name: str
+    filelist: str
+    suites: tuple
+    plan: str
+    checkers: str = ""
+
+
+# ============================================================================
+# Blocks
+# ============================================================================
+# Each block is measured on its own suites over the RTL files of its file
+# list, so a file shared by both blocks gets a figure in each. The router's
+# system suites also run the neuron engine, which they do not count for.
+BLOCKS = (
+    Block("pb_core", "rtl/pb_core.f", ("top_*", "unit_*"), "doc/verification*.rst"),
+    Block("router", "rtl/pb_mesh_router.f", ("mesh_*",), "doc/mesh_verification.rst", "rtl/chk/pb_mesh_*_chk.sv"),
+)
+SUITE_GLOBS = tuple(pattern for block in BLOCKS for pattern in block.suites)
 
 
 # ============================================================================
@@ -52,10 +69,10 @@ def run_suites(build, jobs):
     return (build / "runs.log").read_text().splitlines()
 
 
-def suite_folders(started, problems):
-    """Run folder of every suite, each checked for a fresh coverage.dat."""
+def suite_folders(block, started, problems):
+    """Run folder of every suite of a block, each checked for a fresh coverage.dat."""
     folders = []
-    for path in sorted(path for pattern in SUITE_GLOBS for path in SUITE_DIR.glob(f"{pattern}.toml")):
+    for path in sorted({path for pattern in block.suites for path in SUITE_DIR.glob(f"{pattern}.toml")}):
         with open(path, "rb") as handle:
             simulators = tomllib.load(handle).get("simulators", ["sim"])
         folder = RUN_DIR / path.stem / "verilator"
@@ -66,6 +83,8 @@ def suite_folders(started, problems):
             problems.append(f"suite {path.stem} wrote no coverage.dat in this run")
         else:
             folders.append(folder)
+    if not folders and not problems:
+        problems.append(f"no suite matches {', '.join(block.suites)}")
     return folders
 
 
@@ -73,12 +92,25 @@ def suite_folders(started, problems):
 # Line and branch points
 # ============================================================================
 def rtl_files():
-    return sorted(
-        str(path.relative_to(ROOT))
-        for pattern in RTL_GLOBS
-        for path in ROOT.glob(pattern)
-        if not path.relative_to(ROOT).match(RTL_LEFT_OUT)
-    )
+    return sorted(str(path.relative_to(ROOT)) for pattern in RTL_GLOBS for path in ROOT.glob(pattern))
+
+
+def block_files(block, problems):
+    """RTL files named in the block's file list, in rtl/ or rtl/common/."""
+    path = ROOT / block.filelist
+    if not path.is_file():
+        problems.append(f"no file list {block.filelist}")
+        return []
+    names = set()
+    for row in path.read_text().splitlines():
+        row = row.split("//")[0].strip()
+        if row.endswith(".sv") and any(Path(row).match(pattern) for pattern in RTL_GLOBS):
+            names.add(os.path.normpath(row))
+    missing = sorted(name for name in names if not (ROOT / name).is_file())
+    problems.extend(f"{block.filelist} names {name}, which does not exist" for name in missing)
+    if not names:
+        problems.append(f"{block.filelist} names no RTL file")
+    return sorted(names - set(missing))
 
 
 def line_span(text):
@@ -89,7 +121,7 @@ def line_span(text):
     return lines
 
 
-def read_points(path, files):
+def read_points(path, files, kinds=("line", "branch")):
     """Sums Verilator's points over instances, keyed by file, line, column and kind."""
     points = defaultdict(lambda: {"count": 0, "lines": set()})
     for row in path.read_text().splitlines():
@@ -98,7 +130,7 @@ def read_points(path, files):
         key, count = row[3:].rsplit("' ", 1)
         fields = dict(item.split("\x02", 1) for item in key.split("\x01") if item)
         name = os.path.normpath(fields["f"])
-        if fields.get("t") not in ("line", "branch") or name not in files:
+        if fields.get("t") not in kinds or name not in files:
             continue
         line = int(fields["l"])
         point = points[(name, line, int(fields.get("n", 0)), fields["t"], fields.get("o", ""))]
@@ -168,10 +200,10 @@ def percent(hit, total):
 # ============================================================================
 # Cover points
 # ============================================================================
-def plan_points():
-    """Cover point names from the Cover points tables of the verification documents."""
+def plan_points(block):
+    """Cover point names from the Cover points tables of the block's verification documents."""
     names = set()
-    for path in sorted(ROOT.glob(PLAN_GLOB)):
+    for path in sorted(ROOT.glob(block.plan)):
         rows = path.read_text().splitlines()
         section = ""
         for index, row in enumerate(rows):
@@ -210,6 +242,37 @@ def read_bins(paths):
 
 
 # ============================================================================
+# Cover properties
+# ============================================================================
+def checker_files(block):
+    if not block.checkers:
+        return []
+    return sorted(str(path.relative_to(ROOT)) for path in ROOT.glob(block.checkers))
+
+
+def cover_properties(block, data, problems):
+    """Hits of every cover property in the block's checkers, summed over instances.
+
+    Every property in the source must have exactly one point in the data,
+    so a checker left out of a build or a property Verilator did not count
+    fails the run instead of shrinking the list."""
+    files = checker_files(block)
+    if not files:
+        return []
+    points = read_points(data, set(files), kinds=("user",)) if data.is_file() else {}
+    found = []
+    for name in files:
+        text = "\n".join(row.split("//")[0] for row in (ROOT / name).read_text().splitlines())
+        written = len(re.findall(r"\bcover\s+property\b", text))
+        counted = sorted((line, comment, point["count"]) for (file, line, _, _, comment), point in points.items()
+                         if file == name)
+        if len(counted) != written:
+            problems.append(f"{name} holds {written} cover properties, and the data {len(counted)}")
+        found += [(name, line, comment, hits) for line, comment, hits in counted]
+    return found
+
+
+# ============================================================================
 # Report
 # ============================================================================
 def source_line(name, number):
@@ -219,7 +282,7 @@ def source_line(name, number):
         return "(past the end of the file)"
 
 
-def write_details(path, lines, branches, entries, merged, plan):
+def write_details(path, lines, branches, entries, merged, plan, properties):
     with open(path, "w") as out:
         for name in lines:
             missed_lines = sorted(number for number, count in lines[name].items() if count == 0)
@@ -233,6 +296,8 @@ def write_details(path, lines, branches, entries, merged, plan):
                 out.write(f"branch {line:5} col {column:3} {comment:10} {source_line(name, line)}\n")
         out.write("== exclusions\n")
         for entry in entries:
+            if entry["file"] not in lines:
+                continue
             span = f"{min(entry['lines'])}-{max(entry['lines'])}"
             out.write(f"{entry['file']}:{span} {entry['reason']}\n")
             for number in sorted(entry["lines"]):
@@ -241,59 +306,44 @@ def write_details(path, lines, branches, entries, merged, plan):
         for name in sorted(plan):
             for bin_name, hits in merged.get(name, {}).items():
                 out.write(f"{name:24} {bin_name:36} {hits}\n")
+        if properties:
+            out.write("== cover properties\n")
+        for name, line, comment, hits in properties:
+            out.write(f"{name}:{line:<5} {comment:32} {hits}\n")
 
 
-def main():
-    parser = argparse.ArgumentParser(description="Line, branch and cover point coverage of the RTL.")
-    parser.add_argument("--build", type=Path, default=ROOT / "build" / "cov", help="output folder (build/cov)")
-    parser.add_argument("--exclusions", type=Path, default=ROOT / "dv" / "coverage_exclusions.txt")
-    parser.add_argument("-j", type=int, default=2, help="suites run in parallel (2)")
-    parser.add_argument("--no-run", action="store_true", help="report on the data of the last run")
-    args = parser.parse_args()
-    args.build = args.build.resolve()
-    args.exclusions = args.exclusions.resolve()
-    args.build.mkdir(parents=True, exist_ok=True)
+def merge(folders, output, problems):
+    output.unlink(missing_ok=True)
+    if not folders:
+        return
+    command = ["verilator_coverage", "--write", str(output)] + [str(folder / "coverage.dat") for folder in folders]
+    try:
+        result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
+    except OSError as error:
+        problems.append(f"verilator_coverage did not start: {error}")
+        return
+    if result.returncode != 0:
+        problems.append(f"verilator_coverage exit {result.returncode}: {result.stderr.strip()[:200]}")
+
+
+def report_block(block, args, started, entries, common_problems):
+    """Prints the figures of one block and returns its checks."""
     run_problems = []
     code_problems = []
-    checks = []
-
-    # Runs
-    stamp = args.build / "started"
-    if not args.no_run:
-        stamp.write_text(time.ctime() + "\n")
-        output = run_suites(args.build, args.j)
-        for row in output:
-            if row.startswith(("FAIL ", "XPASS ")) or " log: " in row or re.fullmatch(r"\d+ runs in \d+ s", row):
-                print(row)
-        closing = [row for row in output if re.fullmatch(r"\d+ passed, \d+ failed", row)]
-        print(f"tests on Verilator: {closing[-1] if closing else 'runner gave no count'}")
-    if not stamp.is_file():
-        print("FAIL   no earlier run in this build folder")
-        print("coverage: 0 passed, 3 failed")
-        return 1
-    started = stamp.stat().st_mtime - 1
-    folders = suite_folders(started, run_problems)
+    print(f"== {block.name}")
+    folders = suite_folders(block, started, run_problems)
+    files = block_files(block, code_problems)
+    code_problems += common_problems
 
     # Merge
-    files = rtl_files()
-    merged_data = args.build / "coverage.dat"
-    merged_data.unlink(missing_ok=True)
-    if folders:
-        command = ["verilator_coverage", "--write", str(merged_data)]
-        try:
-            merge = subprocess.run(command + [str(folder / "coverage.dat") for folder in folders],
-                                   cwd=ROOT, capture_output=True, text=True)
-            if merge.returncode != 0:
-                code_problems.append(f"verilator_coverage exit {merge.returncode}: {merge.stderr.strip()[:200]}")
-        except OSError as error:
-            code_problems.append(f"verilator_coverage did not start: {error}")
-    points = read_points(merged_data, set(files)) if merged_data.is_file() else {}
-    if not args.exclusions.is_file():
-        code_problems.append(f"no exclusion file {args.exclusions.relative_to(ROOT)}")
-    entries = read_exclusions(args.exclusions, set(files), code_problems) if args.exclusions.is_file() else []
+    folder = args.build / block.name
+    folder.mkdir(parents=True, exist_ok=True)
+    data = folder / "coverage.dat"
+    merge(folders, data, code_problems)
+    points = read_points(data, set(files)) if data.is_file() else {}
     lines, branches, used = measure(points, entries, files)
     for entry in entries:
-        if entry["row"] not in used:
+        if entry["file"] in files and entry["row"] not in used:
             code_problems.append(f"exclusion {entry['file']} line {min(entry['lines'])} covers no point")
 
     # Per file
@@ -314,35 +364,92 @@ def main():
     branch_total = percent(totals[2], totals[3])
     print(f"{'total':36} lines {line_total:5.1f}% {totals[0]:5}/{totals[1]:<5}"
           f" branches {branch_total:5.1f}% {totals[2]:5}/{totals[3]:<5}")
-    print(f"{len(entries)} exclusions from {args.exclusions.relative_to(ROOT)}")
+    print(f"{sum(entry['file'] in files for entry in entries)} exclusions in the block's files")
 
-    # Cover points
-    plan = plan_points()
+    # Cover points and properties
+    plan = plan_points(block)
     merged, needed = read_bins([path for folder in folders for path in exports(folder, started)])
     absent = sorted(name for name in plan if name not in merged)
     unhit = [f"{name}.{bin_name}" for name in sorted(plan) for bin_name, hits in merged.get(name, {}).items()
              if hits < needed[name]]
     bin_count = sum(len(merged.get(name, {})) for name in plan)
-    write_details(args.build / "uncovered.txt", lines, branches, entries, merged, plan)
+    property_problems = []
+    properties = cover_properties(block, data, property_problems)
+    unreached = [f"{name}:{line} {comment}" for name, line, comment, hits in properties if hits == 0]
+    write_details(folder / "uncovered.txt", lines, branches, entries, merged, plan, properties)
 
     # Checks
-    for problem in run_problems + code_problems:
+    for problem in run_problems + code_problems + property_problems:
         print(f"error  {problem}")
+    label = f"{block.name}: "
     fault = " after errors" if run_problems + code_problems else ""
-    checks.append((not run_problems + code_problems and line_total >= MINIMUM_PERCENT and totals[1] > 0,
-                   f"line coverage {line_total:.1f}% (at least {MINIMUM_PERCENT:.0f}%){fault}"))
-    checks.append((not run_problems + code_problems and branch_total >= MINIMUM_PERCENT and totals[3] > 0,
-                   f"branch coverage {branch_total:.1f}% (at least {MINIMUM_PERCENT:.0f}%){fault}"))
-    checks.append((not run_problems and bool(plan) and not absent and not unhit,
-                   f"cover points: {len(plan) - len(absent)} of {len(plan)} in the test plan exported,"
-                   f" {bin_count - len(unhit)} of {bin_count} bins hit{' after errors' if run_problems else ''}"))
+    checks = [
+        (not run_problems + code_problems and line_total >= MINIMUM_PERCENT and totals[1] > 0,
+         f"{label}line coverage {line_total:.1f}% (at least {MINIMUM_PERCENT:.0f}%){fault}"),
+        (not run_problems + code_problems and branch_total >= MINIMUM_PERCENT and totals[3] > 0,
+         f"{label}branch coverage {branch_total:.1f}% (at least {MINIMUM_PERCENT:.0f}%){fault}"),
+    ]
+    text = (f"{label}cover points: {len(plan) - len(absent)} of {len(plan)} in the test plan exported,"
+            f" {bin_count - len(unhit)} of {bin_count} bins hit")
+    if block.checkers:
+        text += f", {len(properties) - len(unreached)} of {len(properties)} cover properties reached"
+    fault = " after errors" if run_problems + property_problems else ""
+    checks.append((not run_problems + property_problems and bool(plan) and not absent and not unhit
+                   and not unreached, text + fault))
     for good, text in checks:
         print(f"{'PASS' if good else 'FAIL':6} {text}")
     if absent:
         print(f"       not exported: {', '.join(absent)}")
     if unhit:
         print(f"       unhit: {', '.join(unhit)}")
-    print(f"       details: {(args.build / 'uncovered.txt').relative_to(ROOT)}")
+    if unreached:
+        print(f"       not reached: {', '.join(unreached)}")
+    print(f"       details: {(folder / 'uncovered.txt').relative_to(ROOT)}")
+    return checks
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Line, branch and cover point coverage of the RTL.")
+    parser.add_argument("--build", type=Path, default=ROOT / "build" / "cov", help="output folder (build/cov)")
+    parser.add_argument("--exclusions", type=Path, default=ROOT / "dv" / "coverage_exclusions.txt")
+    parser.add_argument("-j", type=int, default=2, help="suites run in parallel (2)")
+    parser.add_argument("--no-run", action="store_true", help="report on the data of the last run")
+    args = parser.parse_args()
+    args.build = args.build.resolve()
+    args.exclusions = args.exclusions.resolve()
+    args.build.mkdir(parents=True, exist_ok=True)
+
+    # Runs
+    stamp = args.build / "started"
+    if not args.no_run:
+        stamp.write_text(time.ctime() + "\n")
+        output = run_suites(args.build, args.j)
+        for row in output:
+            if row.startswith(("FAIL ", "XPASS ")) or " log: " in row or re.fullmatch(r"\d+ runs in \d+ s", row):
+                print(row)
+        closing = [row for row in output if re.fullmatch(r"\d+ passed, \d+ failed", row)]
+        print(f"tests on Verilator: {closing[-1] if closing else 'runner gave no count'}")
+    if not stamp.is_file():
+        print("FAIL   no earlier run in this build folder")
+        print(f"coverage: 0 passed, {3 * len(BLOCKS)} failed")
+        return 1
+    started = stamp.stat().st_mtime - 1
+
+    # Exclusions and files outside every block fail both blocks
+    measured = set()
+    for block in BLOCKS:
+        measured |= set(block_files(block, []))
+    common_problems = [f"{name} is in no block's file list, so it is not measured"
+                       for name in rtl_files() if name not in measured]
+    entries = []
+    if args.exclusions.is_file():
+        entries = read_exclusions(args.exclusions, measured, common_problems)
+    else:
+        common_problems.append(f"no exclusion file {args.exclusions.relative_to(ROOT)}")
+
+    checks = []
+    for block in BLOCKS:
+        checks += report_block(block, args, started, entries, common_problems)
 
     passed = sum(good for good, _ in checks)
     print(f"coverage: {passed} passed, {len(checks) - passed} failed")
