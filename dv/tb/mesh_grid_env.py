@@ -8,6 +8,7 @@ from dataclasses import dataclass
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import ClockCycles, FallingEdge, Lock, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 
@@ -118,8 +119,13 @@ class MeshGridEnv:
 
     def _drive_defaults(self):
         dut = self.dut
-        dut.router_rst_n.value = 0
-        dut.tile_rst_n.value = 0
+
+        # Verilator starts every input at a random level, and a clock that
+        # starts high would give the link checkers an edge at time 0 with
+        # random inputs, so the clock and resets are driven low at once
+        dut.clk.value = Immediate(0)
+        dut.router_rst_n.value = Immediate(0)
+        dut.tile_rst_n.value = Immediate(0)
         for name in ("s_apb_psel", "s_apb_penable", "s_apb_pwrite", "s_apb_paddr", "s_apb_pwdata"):
             getattr(dut, name).value = 0
         for name in ("step_load", "step_load_value", "spike_force", "spike_force_tvalid", "spike_force_tdata",

@@ -67,7 +67,8 @@ def cover_export():
     results = os.environ.get("COCOTB_RESULTS_FILE")
     folder = Path(results).parent if results else Path("build") / "coverage"
     folder.mkdir(parents=True, exist_ok=True)
-    coverage_db.export_to_xml(filename=str(folder / "cover_points.xml"))
+    # YAML keeps the point's own name, where the XML export puts top. before it
+    coverage_db.export_to_yaml(filename=str(folder / "cover_points.yml"))
 
 
 def cover_report(log):

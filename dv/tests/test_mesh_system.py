@@ -9,6 +9,7 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, RisingEdge
 from cocotbext.axi import AxiBus, AxiMaster, AxiResp
 
@@ -104,7 +105,9 @@ class MeshSystemEnv:
         self.steps = {}
         self.expected = {}
 
-        dut.rst_n.value = 0
+        # Verilator starts rst_n at a random level and may take its first
+        # evaluation for a clock edge, so reset is driven low at once
+        dut.rst_n.value = Immediate(0)
         dut.host_tile.value = 0
         # The first rising edge comes half a cycle in, once rst_n is low
         Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False)
