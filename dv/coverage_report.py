@@ -25,6 +25,9 @@ RTL_GLOBS = ("rtl/*.sv", "rtl/common/*.sv")
 MINIMUM_PERCENT = 90.0
 
 
+# ============================================================================
+# Blocks
+# ============================================================================
 @dataclass(frozen=True)
 class Block:
     name: str
@@ -34,9 +37,6 @@ class Block:
     checkers: str = ""
 
 
-# ============================================================================
-# Blocks
-# ============================================================================
 # Each block is measured on its own suites over the RTL files of its file
 # list, so a file shared by both blocks gets a figure in each. The router's
 # system suites also run the neuron engine, which they do not count for.
