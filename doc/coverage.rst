@@ -1,6 +1,6 @@
-==========================================
-Phoebe-SNN neuron engine: coverage
-==========================================
+====================
+Phoebe-SNN: coverage
+====================
 
 .. sectnum::
 
@@ -9,10 +9,30 @@ Measurement
 
 Code coverage is measured in Verilator, which runs the same cocotb testbench
 as the simulator of record. ``make coverage`` builds every suite of
-``dv/suites`` with line and branch coverage, runs it on its own seed, merges
-the data of all runs with ``verilator_coverage`` and computes the figures
-over the files in ``rtl/`` and ``rtl/common/``. The checkers in ``rtl/chk``
-and the testbench files are compiled but not counted.
+``dv/suites`` with line and branch coverage and runs it on its own seed.
+Each block is then measured on its own suites, whose data are merged with
+``verilator_coverage``, over the files of ``rtl/`` and ``rtl/common/`` that
+its file list names. The blocks are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 28 48
+
+   * - Block
+     - File list
+     - Suites
+   * - Neuron engine
+     - ``rtl/pb_core.f``
+     - ``top_*``, ``unit_*``
+   * - Mesh spike router
+     - ``rtl/pb_mesh_router.f``
+     - ``mesh_*``
+
+``pb_fifo.sv`` and ``pb_ram_sp_2048x39.sv`` are in both lists and get a
+figure in each block. The system suites of the router also run the neuron
+engine, which they do not count for. A file of ``rtl/`` or ``rtl/common/``
+that no list names fails the run. The checkers in ``rtl/chk`` and the
+testbench files are compiled but not counted.
 
 Points that Verilator places on the same file, line and column are summed
 over instances first, so the four banks and lanes add to the same lines. The
@@ -26,19 +46,28 @@ two figures are defined as follows.
   once.
 
 The cover points are the cocotb-coverage points named in the Cover points
-tables of the verification documents. Each suite writes its database into
-its run folder (``cover_points.xml``, or a YAML file for the ring bank
-testbench), and the hits of every bin are added over all suites.
+tables of each block's verification documents. Each suite writes its
+database into its run folder (``cover_points.xml``, or a YAML file for the
+ring bank and one-router testbenches), and the hits of every bin are added
+over the block's suites. For the router, every ``cover property`` of
+``rtl/chk/pb_mesh_*_chk.sv`` is a cover point as well, with its hits summed
+over instances. Each such property must have exactly one point in the merged
+data, so a property that was not built fails the run.
 
-The top-level suites share one C++ model, so the run compiles through ccache
-where it is installed. Without it every suite compiles its model in full,
-which adds about two minutes a suite.
+Several suites share one C++ model, so the run compiles through ccache where
+it is installed, and the runner starts one suite of every distinct model
+before the suites that repeat a build. Without ccache every suite compiles
+its model in full. A mesh model of 9 or 16 routers takes about ten minutes
+to compile at ``-Os``, several times longer than its tests run. The router
+suites therefore build with ``verilator_opt = "-O0"``, which compiles such a
+model about three times faster and runs it about four times slower. The two
+system suites keep ``-Os``, because their neuron engines run long.
 
 Checks
 ======
 
-The run makes the three checks listed below and closes with the count of
-checks passed and failed.
+The run makes the three checks listed below for each block and closes
+with the count of all six checks passed and failed.
 
 .. list-table::
    :header-rows: 1
@@ -47,24 +76,31 @@ checks passed and failed.
    * - Check
      - Passes when
    * - Line coverage
-     - at least 90 % of the counted lines are covered, over all files
+     - at least 90 % of the counted lines are covered, over all files of
+       the block
    * - Branch coverage
      - at least 90 % of the counted branches are covered, over all files
+       of the block
    * - Cover points
-     - every point of the test plan was exported by some suite, and every
-       bin was hit at least as often as its point requires
+     - every point of the test plan was exported by some suite, every bin
+       was hit at least as often as its point requires, and every cover
+       property of the block's checkers was reached
 
-The line and branch checks also fail when a suite does not list Verilator,
-when a suite wrote no coverage data in the run, when a file with procedural
-code has no coverage point, and when an exclusion is malformed or holds no
-coverage point. The first two also fail the cover point check. Test failures
-in the Verilator runs are printed but fail no check, because ``make test``
-counts them in the simulator of record.
+The line and branch checks of a block also fail when one of its suites does
+not list Verilator, when one of its suites wrote no coverage data in the
+run, when one of its files with procedural code has no coverage point, and
+when an exclusion in its files holds no coverage point. A malformed
+exclusion and a file outside both lists fail the line and branch checks of
+both blocks. A suite that does not list Verilator or wrote no data also
+fails the cover point check, and so does a cover property without its point.
+Test failures in the Verilator runs are printed but fail no check, because
+``make test`` counts them in the simulator of record.
 
-The run writes ``build/cov/coverage.dat`` (merged data), ``runs.log`` (the
-suite runner's output) and ``uncovered.txt``. The last lists every uncovered
-line and branch with its source text, every exclusion with the lines it
-removes, and the hits of every bin.
+The run writes ``runs.log`` (the suite runner's output) into ``build/cov``
+and, for each block, ``coverage.dat`` (merged data) and ``uncovered.txt``
+into ``build/cov/pb_core`` and ``build/cov/router``. ``uncovered.txt`` lists
+every uncovered line and branch with its source text, every exclusion with
+the lines it removes, the hits of every bin and of every cover property.
 
 Note that the runs write into ``build/sim/<suite>/verilator``, which any
 other Verilator run of the same suite also uses. A run started there while
@@ -89,12 +125,22 @@ return arms are excluded. That the arms are taken can be read from the merged
 data, where the count of the function body exceeds the count of the ``else``
 arm.
 
+The router has two exclusions. ``port_subtree`` of ``pb_mesh_input.sv`` is
+a constant function that runs at elaboration only, like ``make_bit_masks``
+of ``pb_spike_egress.sv``. The default arm of the handshake case in
+``pb_mesh_barrier.sv`` serves the fourth encoding of a three-state variable,
+which is never entered after reset. Verilator counts that arm as taken, but
+only in the random start state before the first reset, so it is excluded
+rather than counted as covered.
+
 Results
 =======
 
+Neuron engine
+-------------
+
 The figures below were measured by ``make coverage`` on the RTL of this
-release, with 10 suites and 127 tests on Verilator, all of which passed. The
-run took 10.9 minutes on two parallel jobs without a compiler cache.
+release, with 10 suites and 127 tests on Verilator, all of which passed.
 
 .. list-table::
    :header-rows: 1
@@ -122,8 +168,8 @@ run took 10.9 minutes on two parallel jobs without a compiler cache.
      - 50 of 50
      - 16 of 16
    * - ``rtl/pb_ingress.sv``
-     - 47 of 47
-     - 24 of 24
+     - 42 of 42
+     - 20 of 20
    * - ``rtl/pb_neuron_lane.sv``
      - 137 of 137
      - 58 of 58
@@ -173,8 +219,8 @@ run took 10.9 minutes on two parallel jobs without a compiler cache.
      - 122 of 125
      - 56 of 60
    * - Total
-     - 1,296 of 1,299 (99.8 %)
-     - 528 of 532 (99.2 %)
+     - 1,291 of 1,294 (99.8 %)
+     - 524 of 528 (99.2 %)
 
 Every bin of the 15 cover points of the test plan was hit (225 bins). The
 uncovered code is listed below with the stimulus that reaches it.
@@ -189,3 +235,95 @@ uncovered code is listed below with the stimulus that reaches it.
      - Partial AXI4 writes to neuron states whose read-modify-write is
        overtaken by the start of a phase, both while the read is
        outstanding and after it has returned
+
+Mesh spike router
+-----------------
+
+The figures below were measured by the same run, with 14 suites and 106
+tests on Verilator, all of which passed. Every line and branch of the
+router that is not excluded was reached, so no test was added for coverage.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - File
+     - Lines
+     - Branches
+   * - ``rtl/common/pb_fifo.sv``
+     - 20 of 20
+     - 14 of 14
+   * - ``rtl/common/pb_ram_sp_2048x39.sv``
+     - 11 of 11
+     - 4 of 4
+   * - ``rtl/pb_mesh_barrier.sv``
+     - 65 of 65
+     - 36 of 36
+   * - ``rtl/pb_mesh_eject.sv``
+     - 54 of 54
+     - 26 of 26
+   * - ``rtl/pb_mesh_inject.sv``
+     - 112 of 112
+     - 64 of 64
+   * - ``rtl/pb_mesh_input.sv``
+     - 74 of 74
+     - 40 of 40
+   * - ``rtl/pb_mesh_output.sv``
+     - 28 of 28
+     - 18 of 18
+   * - ``rtl/pb_mesh_regs.sv``
+     - 176 of 176
+     - 70 of 70
+   * - ``rtl/pb_mesh_switch.sv``
+     - 25 of 25
+     - 14 of 14
+   * - Total
+     - 565 of 565 (100.0 %)
+     - 286 of 286 (100.0 %)
+
+``pb_mesh_pkg.sv`` and ``pb_mesh_router.sv`` hold no procedural code. Every
+bin of ``mesh.router`` was hit (10 bins). The router's checkers hold no
+cover property yet, so that part of the check counts none.
+
+Run time
+--------
+
+The run above started without a compiler cache and without a model left
+from an earlier run, as in CI. It took 26 minutes on three parallel jobs, on
+a shared machine that carried a load of about eight from other work. A
+schedule of the same jobs on four workers, from the build and run times of
+that run, gives about 20 minutes, of which the neuron engine's suites alone
+would take about 7. The router suites that take longest are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 36
+
+   * - Suite
+     - Build (s)
+     - Run (s)
+     - Optimization
+   * - ``mesh_system4``
+     - 534
+     - 169
+     - ``-Os``
+   * - ``mesh_grid4``
+     - 192
+     - 560
+     - ``-O0``
+   * - ``mesh_grid``
+     - 147
+     - 302
+     - ``-O0``
+   * - ``mesh_modes``
+     - 24
+     - 339
+     - ``-O0``, model from the cache
+   * - ``mesh_reset``
+     - 22
+     - 271
+     - ``-O0``, model from the cache
+   * - ``mesh_system``
+     - 248
+     - 40
+     - ``-Os``

@@ -104,11 +104,6 @@ follows the specification.
 
    * - Item
      - Reason or state
-   * - Line and branch coverage
-     - Not run. ``make coverage`` measures the neuron engine's suites and RTL
-       only, and the router's suites run on the simulator of record alone.
-       Its cover points are reported by ``mesh_router``
-       (``mesh_cover_report``).
    * - Formal proofs
      - Not run. ``make formal`` holds no proof of the router. The rules it is
        meant to prove (every flit sent once on each output of its route,

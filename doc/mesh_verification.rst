@@ -119,8 +119,21 @@ The suites of the router are listed below. Each runs in ``make test``.
 Cover points
 ============
 
-The cover point ``mesh.router`` of the one-router suite holds the bins
-below, and ``mesh_cover_report`` fails if one is never hit.
+The router has one cocotb-coverage point, sampled by the one-router
+environment. Each suite that uses that environment writes it to
+``cover_points.xml`` beside its results file, and ``mesh_cover_report`` in
+``mesh_router`` fails if a bin is never hit. The point is listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Point
+     - Bins
+   * - ``mesh.router``
+     - the cases of the table below
+
+The bins of ``mesh.router`` are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -141,9 +154,12 @@ below, and ``mesh_cover_report`` fails if one is never hit.
    * - ``contention_N`` to ``contention_L``
      - Several inputs waiting for the same output, for each output
 
+Every ``cover property`` of the router's checkers is counted as well. Line
+and branch coverage, both kinds of cover point and their figures are
+described in Phoebe-SNN: coverage, section Mesh spike router.
+
 Not run
 =======
 
-Line and branch coverage and formal proofs of the router are not run yet
-(Phoebe-SNN: known issues, mesh spike router). The mutants of the router's
-units run in ``make mutants``.
+Formal proofs of the router are not run yet (Phoebe-SNN: known issues, mesh
+spike router). The mutants of the router's units run in ``make mutants``.

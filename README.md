@@ -157,6 +157,8 @@ targets are the router's design targets.
 | Worst setup path before layout | | CTRL.FLUSH through a link input's offer and the switch into the local input's head register, +266 ps | `make synth-mesh` |
 | Cells (of which registers), synthesis | | 23,282 (6,069) | `make synth-mesh` |
 | Macros (1 neuron table, 4 record table) | 5 | 5 | `make synth-mesh` |
+| Line coverage of the router RTL | at least 90 % | 100.0 % | `make coverage` |
+| Branch coverage of the router RTL | at least 90 % | 100.0 % | `make coverage` |
 | Mutants killed (of 30, at most two waived) | 28 | 29 killed, 1 waived | `make mutants` |
 
 ## Layout
@@ -185,7 +187,7 @@ CI runs `bash .ci/run`, which installs the Python packages into a venv under
 | `make test` | every suite of `dv/suites` on the simulator of record (`SUITE=name` for one) |
 | `make elab` | synthesis read of each block: no latch, loop, undriven or multiply driven net |
 | `make mutants` | the mutants of the units listed in `MUTANT_UNITS` |
-| `make coverage` | every suite of the neuron engine on Verilator with line and branch coverage and the cover points |
+| `make coverage` | every suite of both blocks on Verilator with line and branch coverage and the cover points, figures per block |
 | `make formal` | the SymbiYosys proofs of the neuron engine, by k-induction at reduced size, of its bank router, the sequencer and the accumulation path (bank router and two ring banks) |
 | `make model` | the Murphi protocol models (outside CI) |
 | `make synth` | full-size synthesis of both blocks at 400 MHz, slow corner (`make synth-core`, `make synth-mesh` for one; outside CI) |
