@@ -72,7 +72,8 @@ assertion stops the run.
 Suites
 ======
 
-The suites of the router are listed below. Each runs in ``make test``.
+The suites of the router are listed below. Each runs in ``make test``, and
+in Verilator in ``make coverage``.
 
 .. list-table::
    :header-rows: 1
