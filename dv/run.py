@@ -74,8 +74,8 @@ def load_suite(path):
     config.setdefault("simulators", ["sim"])
     if not set(config["simulators"]) <= set(SIMULATORS):
         raise ValueError(f"simulators must be taken from {list(SIMULATORS)}")
-    if not re.fullmatch(r"(-O[0-3s])?", config.get("verilator_opt", "")):
-        raise ValueError("verilator_opt must be one of -O0 to -O3 or -Os")
+    if not re.fullmatch(r"(-O[0-3sg])?", config.get("verilator_opt", "")):
+        raise ValueError("verilator_opt must be one of -O0 to -O3, -Os or -Og")
     if not isinstance(config["seed"], int) or config["seed"] < 1:
         raise ValueError("seed must be a positive integer")
     for entry in config.get("expect_fail", []):
