@@ -59,9 +59,9 @@ it is installed, and the runner starts one suite of every distinct model
 before the suites that repeat a build. Without ccache every suite compiles
 its model in full. A mesh model of 9 or 16 routers takes about ten minutes
 to compile at ``-Os``, several times longer than its tests run. The router
-suites therefore build with ``verilator_opt = "-O0"``, which compiles such a
-model about three times faster and runs it about four times slower. The two
-system suites keep ``-Os``, because their neuron engines run long.
+suites therefore build with ``verilator_opt = "-Og"``, which compiles such a
+model about three times faster and runs it at about the same speed. ``-O0``
+compiles hardly faster than ``-Og`` and runs four times slower.
 
 Checks
 ======
@@ -289,41 +289,41 @@ Run time
 --------
 
 The run above started without a compiler cache and without a model left
-from an earlier run, as in CI. It took 26 minutes on three parallel jobs, on
-a shared machine that carried a load of about eight from other work. A
+from an earlier run, as in CI. It took 17 minutes on three parallel jobs, on
+a shared machine that carried a load of about three from other work. A
 schedule of the same jobs on four workers, from the build and run times of
-that run, gives about 20 minutes, of which the neuron engine's suites alone
+that run, gives about 13 minutes, of which the neuron engine's suites alone
 would take about 7. The router suites that take longest are listed below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 18 18 36
+   :widths: 34 22 22 22
 
    * - Suite
      - Build (s)
      - Run (s)
-     - Optimization
-   * - ``mesh_system4``
-     - 534
-     - 169
-     - ``-Os``
+     - Model
    * - ``mesh_grid4``
-     - 192
-     - 560
-     - ``-O0``
+     - 273
+     - 128
+     - own
+   * - ``mesh_system4``
+     - 245
+     - 153
+     - own
    * - ``mesh_grid``
-     - 147
-     - 302
-     - ``-O0``
-   * - ``mesh_modes``
-     - 24
-     - 339
-     - ``-O0``, model from the cache
-   * - ``mesh_reset``
-     - 22
-     - 271
-     - ``-O0``, model from the cache
+     - 181
+     - 75
+     - own
    * - ``mesh_system``
-     - 248
-     - 40
-     - ``-Os``
+     - 132
+     - 51
+     - own
+   * - ``mesh_modes``
+     - 20
+     - 78
+     - from the cache
+   * - ``mesh_reset``
+     - 19
+     - 53
+     - from the cache
