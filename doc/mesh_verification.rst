@@ -80,7 +80,8 @@ assertion stops the run.
 Suites
 ======
 
-The suites of the router are listed below. Each runs in ``make test``.
+The suites of the router are listed below. Each runs in ``make test``, and
+in Verilator in ``make coverage``.
 
 .. list-table::
    :header-rows: 1
@@ -134,8 +135,21 @@ The suites of the router are listed below. Each runs in ``make test``.
 Cover points
 ============
 
-The cover point ``mesh.router`` of the one-router suite holds the bins
-below, and ``mesh_cover_report`` fails if one is never hit.
+The router has one cocotb-coverage point, sampled by the one-router
+environment. Each suite that uses that environment writes it to
+``cover_points.xml`` beside its results file, and ``mesh_cover_report`` in
+``mesh_router`` fails if a bin is never hit. The point is listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Point
+     - Bins
+   * - ``mesh.router``
+     - the cases of the table below
+
+The bins of ``mesh.router`` are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -156,8 +170,6 @@ below, and ``mesh_cover_report`` fails if one is never hit.
    * - ``contention_N`` to ``contention_L``
      - Several inputs waiting for the same output, for each output
 
-Netlist checks
-==============
 
 After the router's layout, ``make pnr-signoff-mesh`` checks its synthesized
 and routed netlists against the RTL in three steps, as the neuron engine's
@@ -241,10 +253,17 @@ routed netlist laid out from that same netlist. The outcome is listed below.
 
 In ``gate_mesh_random`` the netlist ran forty steps in 2,603 cycles and
 delivered 1,008 events to its tile, all as the model predicted.
-
-Not run
 =======
+Every ``cover property`` of the router's checkers is counted as well. Line
+and branch coverage, both kinds of cover point and their figures are
+described in Phoebe-SNN: coverage, section Mesh spike router.
 
-Line and branch coverage and formal proofs of the router are not run yet
-(Phoebe-SNN: known issues, mesh spike router). The mutants of the router's
-units run in ``make mutants``.
+Netlist checks
+=======
+Proofs and mutants
+==================
+
+The router's formal proofs, their harnesses and depths are described in
+Phoebe-SNN: formal proofs, sections Mesh spike router and Mesh router units.
+Their properties also run as assertions in the bound checkers of every
+router suite. The mutants of the router's units run in ``make mutants``.
