@@ -22,6 +22,20 @@ async def check_run(env, results, since, links):
     await env.check_counters()
 
 
+async def checked_run(env, spikes):
+    since = env.mark()
+    links = env.link_events()
+    results = await env.run_steps(spikes)
+    await check_run(env, results, since, links)
+
+
+async def restart_at_random_step(env):
+    step = env.random.randrange(1 << 16)
+    await env.write_step(step)
+    await env.load_tile_step(step)
+    await env.clear_counters()
+
+
 async def started(env, plan_kinds=None, neurons=32):
     env_plan = TrafficPlan(env, neurons=neurons, longest=4, kinds=plan_kinds)
     await env_plan.load()
@@ -234,15 +248,9 @@ async def modes_flush_recovery(dut):
                                   f"{late[0].cycle if late else 0}, FLUSH set in cycle {flushed[tile]}")
     env.check_events_partial(expected, since)
     await env.set_ctrl(flush=False)
-    step = env.random.randrange(1 << 16)
-    await env.write_step(step)
-    await env.load_tile_step(step)
-    await env.clear_counters()
+    await restart_at_random_step(env)
 
-    since = env.mark()
-    links = env.link_events()
-    results = await env.run_steps(plan.spikes(5))
-    await check_run(env, results, since, links)
+    await checked_run(env, plan.spikes(5))
     env.finish()
 
 
@@ -280,10 +288,7 @@ async def modes_step_mismatch(dut):
     await env.clear_counters()
     env.set_tiles([odd], check=True)
     env.check_events_partial(expected, since)
-    since = env.mark()
-    links = env.link_events()
-    results = await env.run_steps(plan.spikes(3))
-    await check_run(env, results, since, links)
+    await checked_run(env, plan.spikes(3))
     env.finish()
 
 
@@ -396,10 +401,7 @@ async def modes_recovery_order(dut):
     for tile in range(env.tiles):
         ctrl = await env.read(tile, "CTRL")
         env.check(ctrl == regs.CTRL_TILE_EN, f"tile {tile}: CTRL {ctrl:#x} before the STEP writes")
-    step = env.random.randrange(1 << 16)
-    await env.write_step(step)
-    await env.load_tile_step(step)
-    await env.clear_counters()
+    await restart_at_random_step(env)
 
     since = env.mark()
     links = env.link_events()
@@ -458,10 +460,7 @@ async def modes_run_into_flush(dut):
     await wait_steps_ended(env)
     await env.recover(first + 0x10)
     await env.clear_counters()
-    since = env.mark()
-    links = env.link_events()
-    results = await env.run_steps(plan.spikes(4))
-    await check_run(env, results, since, links)
+    await checked_run(env, plan.spikes(4))
     env.finish()
 
 
@@ -587,10 +586,7 @@ async def modes_tile_disable_beat_waiting(dut):
     await env.set_ctrl(run=False)
     await env.set_ctrl([target], tile_en=True)
     await env.load_tile_step(env.model.step, [target])
-    since = env.mark()
-    links = env.link_events()
-    results = await env.run_steps(plan.spikes(3))
-    await check_run(env, results, since, links)
+    await checked_run(env, plan.spikes(3))
     env.finish()
 
 
@@ -626,14 +622,8 @@ async def modes_flush_beat_waiting(dut):
         env.check(value == expected, f"tile {target}: {name} reads {value} after the flush, model {expected}")
 
     await env.set_ctrl(flush=False)
-    step = env.random.randrange(1 << 16)
-    await env.write_step(step)
-    await env.load_tile_step(step)
-    await env.clear_counters()
-    since = env.mark()
-    links = env.link_events()
-    results = await env.run_steps(plan.spikes(4))
-    await check_run(env, results, since, links)
+    await restart_at_random_step(env)
+    await checked_run(env, plan.spikes(4))
     env.finish()
 
 
@@ -683,8 +673,5 @@ async def modes_blocked_tile_disabled(dut):
 
     await env.recover(env.random.randrange(1 << 16))
     await env.clear_counters()
-    since = env.mark()
-    links = env.link_events()
-    results = await env.run_steps(plan.spikes(3, tiles=others))
-    await check_run(env, results, since, links)
+    await checked_run(env, plan.spikes(3, tiles=others))
     env.finish()
