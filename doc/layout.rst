@@ -291,13 +291,13 @@ was needed to meet them.
      - Measured
    * - Worst setup slack, WC
      - 0 ps or more
-     - +761.4 ps
+     - +767.9 ps
    * - Worst setup slack, BC
      - 0 ps or more
-     - +1,342.8 ps
+     - +1,361.2 ps
    * - Worst hold slack, WC
      - 0 ps or more
-     - +73.6 ps
+     - +68.9 ps
    * - Worst hold slack, BC
      - 0 ps or more
      - +15.7 ps
@@ -306,10 +306,10 @@ was needed to meet them.
      - 0 ps
    * - Reset recovery paths, WC and BC
      - 0 ps or more
-     - +1,090.7 ps, +1,442.2 ps
+     - +1,244.6 ps, +1,511.2 ps
    * - Reset removal paths, WC and BC
      - 0 ps or more
-     - +171.9 ps, +78.1 ps
+     - +122.6 ps, +61.8 ps
    * - DRC violations of the detailed router
      - 0
      - 0
@@ -318,7 +318,7 @@ was needed to meet them.
      - 0
    * - Cells, without fill and tap cells (of which registers)
      -
-     - 30,867 (6,061)
+     - 30,331 (6,061)
    * - Macros
      - 5
      - 5
@@ -327,15 +327,14 @@ was needed to meet them.
      - 34,152 um2
    * - Utilization, cells and macros over the core
      -
-     - 62.2 %
+     - 62.0 %
    * - Cell density outside the macros
      -
-     - 24.9 %
+     - 24.5 %
 
-The layout adds 7,341 cells to the 23,526 of synthesis, most of them hold
-buffers (3,408 after the clock tree and 1,559 after global routing). The
-whole flow takes 4.5 to 10.5 minutes of wall time on 3 cores of a shared
-machine, and at most 0.8 GB.
+The layout adds 6,819 cells to the 23,512 of synthesis, most of them hold
+buffers. The whole flow takes 2 to 10.5 minutes of wall time on 3 cores of a
+shared machine, and at most 0.8 GB.
 
 Limits
 ======

@@ -6,6 +6,10 @@ and the mesh spike router (`pb_mesh_router`) that sits beside it in every
 tile. Both are hand-written SystemVerilog for one 400 MHz clock on ASAP7 with
 its SRAM macros.
 
+This is release 1.1 of the project: the neuron engine at its release 1.0 and
+the mesh spike router, both laid out at full size and signed off. Each block
+is usable alone.
+
 ## Neuron engine
 
 The neuron engine holds 2,048 leaky integrate-and-fire neurons, 64K synapses
@@ -100,6 +104,13 @@ tile's event port as an axon event, and runs the tile's timestep barrier, so
 that a tile starts step N only once every event of step N-1 due to it has
 been delivered.
 
+The router is released with the project's release 1.1. It is laid out whole
+at full size and meets timing at both corners, its synthesized and routed
+netlists are proved equal to the RTL (`make pnr`), every line and branch of
+its RTL is covered, and its link credits, flit flow, marker order, hold,
+barrier completion and arbitration bound are proved (`make formal`). The
+known issues hold no data corruption or hang.
+
 ```
                                     link N
                                       |
@@ -153,12 +164,15 @@ targets are the router's design targets.
 | Spike handshake to event valid on the same tile, zero load | at most 10 cycles | 7 | `make test SUITE=mesh_perf` |
 | Throughput across four hops of a 3 by 3 mesh | | 1.000 events per cycle | `make test SUITE=mesh_grid` |
 | Barrier on an idle 4 by 4 mesh, last `step_done` of S to last `step_req` of S + 1 | at most 48 cycles | 44 | `make test SUITE=mesh_grid4` |
-| Worst setup slack, 400 MHz, slow corner, before layout | 0 ps or more | +266 ps | `make synth-mesh` |
-| Worst setup path before layout | | CTRL.FLUSH through a link input's offer and the switch into the local input's head register, +266 ps | `make synth-mesh` |
-| Cells (of which registers), synthesis | | 23,282 (6,069) | `make synth-mesh` |
+| Worst setup slack, 400 MHz, slow corner, before layout | 0 ps or more | +214 ps | `make synth-mesh` |
+| Worst setup path before layout | | switch region register through a link input's write into its store pointer (`u_switch.region_q` to `u_input.store_write_ptr_q`), +214 ps | `make synth-mesh` |
+| Cells (of which registers), synthesis | | 23,512 (6,061) | `make synth-mesh` |
 | Macros (1 neuron table, 4 record table) | 5 | 5 | `make synth-mesh` |
-| Line coverage of the router RTL | at least 90 % | 100.0 % | `make coverage` |
-| Branch coverage of the router RTL | at least 90 % | 100.0 % | `make coverage` |
+| Line coverage of the router RTL | at least 90 % | 100.0 % (565 of 565) | `make coverage` |
+| Branch coverage of the router RTL | at least 90 % | 100.0 % (286 of 286) | `make coverage` |
+| Cover points and cover properties of the router | all hit | all hit | `make coverage` |
+| Proofs of the router: flow and order on a 2 by 2 mesh | proved | bounded, 12 and 14 cycles | `make formal` |
+| Proofs of the router: arbitration bound, credits, hold, barrier completion | proved | unbounded (k-induction) | `make formal` |
 | Mutants killed (of 30, at most two waived) | 28 | 29 killed, 1 waived | `make mutants` |
 | Synthesized and routed netlists equal to the RTL | proved | proved | `make pnr-signoff-mesh` |
 | Synthesized netlist, random step run and reset from unknown values | pass | pass | `make pnr-signoff-mesh` |
@@ -169,16 +183,16 @@ figures are listed below.
 
 | Figure | Target | Measured | Target measured by |
 |---|---|---|---|
-| Worst setup slack, slow corner (WC) | 0 ps or more | +761 ps | `make pnr` |
-| Worst setup slack, fast corner (BC) | 0 ps or more | +1,343 ps | `make pnr` |
-| Worst hold slack, slow corner (WC) | 0 ps or more | +74 ps | `make pnr` |
+| Worst setup slack, slow corner (WC) | 0 ps or more | +768 ps | `make pnr` |
+| Worst setup slack, fast corner (BC) | 0 ps or more | +1,361 ps | `make pnr` |
+| Worst hold slack, slow corner (WC) | 0 ps or more | +69 ps | `make pnr` |
 | Worst hold slack, fast corner (BC) | 0 ps or more | +16 ps | `make pnr` |
-| Reset recovery slack, WC and BC | 0 ps or more | +1,091 ps, +1,442 ps | `make pnr` |
-| Reset removal slack, WC and BC | 0 ps or more | +172 ps, +78 ps | `make pnr` |
+| Reset recovery slack, WC and BC | 0 ps or more | +1,245 ps, +1,511 ps | `make pnr` |
+| Reset removal slack, WC and BC | 0 ps or more | +123 ps, +62 ps | `make pnr` |
 | DRC violations of the detailed router, unrouted nets | 0, 0 | 0, 0 | `make pnr` |
-| Cells (of which registers), after layout | | 30,867 (6,061) | `make pnr` |
+| Cells (of which registers), after layout | | 30,331 (6,061) | `make pnr` |
 | Macros | 5 | 5 | `make pnr` |
-| Core area, utilization with macros | | 34,152 um2, 62.2 % | `make pnr` |
+| Core area, utilization with macros | | 34,152 um2, 62.0 % | `make pnr` |
 
 ## Layout
 
@@ -200,14 +214,14 @@ CI runs `bash .ci/run`, which installs the Python packages into a venv under
 
 | Target | Runs |
 |---|---|
-| `make ci` | lint, model self-tests, test, elab, coverage, formal and mutants, with one closing count |
+| `make ci` | lint, model self-tests, test, elab and mutants, beside coverage and formal in a second lane, with one closing count |
 | `make lint` | Verilator `-Wall` and slang on the synthesis and checker builds of both blocks, and Verible's format check on every SystemVerilog file |
 | `make selftest` | the self-tests of the reference models of both blocks and of the ring bank model |
 | `make test` | every suite of `dv/suites` on the simulator of record (`SUITE=name` for one) |
 | `make elab` | synthesis read of each block: no latch, loop, undriven or multiply driven net |
 | `make mutants` | the mutants of the units listed in `MUTANT_UNITS` |
 | `make coverage` | every suite of both blocks on Verilator with line and branch coverage and the cover points, figures per block |
-| `make formal` | the SymbiYosys proofs of the neuron engine, by k-induction at reduced size, of its bank router, the sequencer and the accumulation path (bank router and two ring banks) |
+| `make formal` | the SymbiYosys proofs, side by side: the neuron engine's bank router, sequencer and accumulation path at reduced size, and the router's flit flow and marker order (bounded), arbitration bound, link credits, hold and barrier completion on a 2 by 2 mesh |
 | `make model` | the Murphi protocol models (outside CI) |
 | `make synth` | full-size synthesis of both blocks at 400 MHz, slow corner (`make synth-core`, `make synth-mesh` for one; outside CI) |
 | `make pnr` | synthesis, full-size layout of the neuron engine and then the mesh router at both corners, the layout report of each and its sign-off target, `make pnr-signoff` and `make pnr-signoff-mesh` (outside CI) |
