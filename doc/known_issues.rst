@@ -92,11 +92,12 @@ and a reason each. None of them is known to corrupt data or hang the block.
 Mesh spike router
 =================
 
-The mesh spike router has every feature of its specification and passes
-every suite of ``make test``. The steps not yet run for it, its weaknesses and
-the points its tests cannot reach are listed below, one line and a reason
-each. None of them is known to corrupt data or hang the mesh when software
-follows the specification.
+The mesh spike router has every feature of its specification, passes every
+suite of ``make test``, and is laid out and signed off at full size
+(``make pnr``). Its weaknesses, the limits of its proofs and the points its
+tests cannot reach are listed below, one line and a reason each. None of them
+is known to corrupt data or hang the mesh when software follows the
+specification.
 
 .. list-table::
    :header-rows: 1
@@ -104,43 +105,42 @@ follows the specification.
 
    * - Item
      - Reason or state
-   * - Formal proofs
-     - Not run. ``make formal`` holds no proof of the router. The rules it is
-       meant to prove (every flit sent once on each output of its route,
-       marker order on every output, credit bounds) are checked in
-       simulation by the bound checkers.
-   * - Layout
-     - Not run. ``make pnr`` lays out the neuron engine only. The router is
-       synthesized at full size (``make synth-mesh``), and synthesis
-       estimates 187 ps to spare after layout. The router's netlist sign-off
-       (``make pnr-signoff-mesh``) reads the routed netlist from
-       ``build/pnr-mesh``, where the router's layout will write it.
-   * - Nets above the slew limit before layout
-     - The constraints set no transition limit, so synthesis leaves about
-       115 high-fanout nets (head-register load enables, pair selects) for
-       the layout to buffer.
+   * - Flow and order proofs bounded
+     - The proofs of the flit flow and of the marker order (``make formal``,
+       job ``mesh_flow``) are bounded at 12 and 14 cycles on a 2 by 2 mesh,
+       because k-induction did not close on the whole router core. Only the
+       arbitration bound, the credits, the hold and barrier completion are
+       proved unbounded.
+   * - Proof scope
+     - The flow proofs leave out injection, the register file, the event
+       port, STOP, STEP writes outside recovery and a reset of the router
+       within a trace, and they place the router at a corner, so no proved
+       router has four links. The link credit proofs use non-edge ports on
+       both ends. These parts are covered by simulation only.
+   * - Recovery with a waiting beat and TILE_EN set
+     - STATUS.EMPTY counts a beat waiting on the event port while TILE_EN is
+       set, so recovery waits for a tile that never takes it. Software
+       clears TILE_EN for such a tile before it waits for EMPTY.
+   * - Waiting beat of an earlier step
+     - A beat still waiting when TILE_EN clears, at a tile held in reset, is
+       taken once the tile takes events again, after its STEP write. The
+       neuron engine drops it as late or out of window, except an event
+       tagged one step before its new N that arrives before any event of
+       step N, which it accepts as the specification of each block allows.
    * - FLUSH through the allocator
      - CTRL.FLUSH gates each input's offer, so a path runs from the register
        file through an input and the switch into a head register or a link
-       output register (about +265 ps before layout in
-       ``make synth-mesh``). A flop for FLUSH in each input is merged with
-       the register file's by synthesis and adds about 100 ps of load, and
-       offering one cycle late would let a head be granted in the first
-       cycle of FLUSH.
+       output register. It meets timing before and after layout. A flop for
+       FLUSH in each input is merged with the register file's by synthesis
+       and adds about 100 ps of load, and offering one cycle late would let
+       a head be granted in the first cycle of FLUSH.
    * - Allocation across three units
      - A grant takes the head of an input, the credit of an output and the
        output register in one cycle (input, switch, output), so the hop
        keeps 3 cycles and the credit loop 6. Registering the grant would
-       add a cycle to every hop.
-   * - Event beat withdrawn
-     - A beat waiting for ``m_axis_evt_tready`` when TILE_EN clears or
-       FLUSH is set is withdrawn, which AXI4-Stream does not allow. The
-       specification lets software do either only while the tile is not
-       taking part.
-   * - STEP write of the same step in a barrier
-     - A STEP write that keeps S while marker(S) waits in the ejection
-       queue lets that marker count as sent. Outside the recovery
-       procedure, which flushes first, this can complete a barrier early.
+       add a cycle to every hop. The worst path before layout
+       (``make synth-mesh``, +214 ps) runs this way, and after layout the
+       slow corner has +768 ps.
    * - PREADY not gated by PSEL
      - PREADY comes from a flop. A master that drops PSEL before PREADY, or
        is reset alone, sees one stray PREADY, which the register checker
