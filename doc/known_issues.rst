@@ -138,9 +138,8 @@ specification.
      - A grant takes the head of an input, the credit of an output and the
        output register in one cycle (input, switch, output), so the hop
        keeps 3 cycles and the credit loop 6. Registering the grant would
-       add a cycle to every hop. The worst path before layout
-       (``make synth-mesh``, +214 ps) runs this way, and after layout the
-       slow corner has +768 ps.
+       add a cycle to every hop. These paths meet timing at both corners
+       after layout (``make pnr``).
    * - PREADY not gated by PSEL
      - PREADY comes from a flop. A master that drops PSEL before PREADY, or
        is reset alone, sees one stray PREADY, which the register checker
