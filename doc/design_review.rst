@@ -190,6 +190,8 @@ protocol, looking for faults in ordinary operation, at limits and at mode
 changes, and against the budgets. Rows R1 to R6 are those findings. The RTL
 was then read against the specification before the top-level suites were
 complete (rows R7 to R12), and row R13 was found by the mesh testbench.
+Rows R14 and R15 were open faults closed for the router's release, and row
+R16 was found by reading the RTL of the R15 fix.
 Tests named below are in the suites of ``dv/suites``, and the protocol model
 is run by ``make model``.
 
@@ -234,7 +236,8 @@ is run by ``make model``.
      - A marker's step is compared only at the head of an input that is not
        holding, so marker(S + 1) waits behind the hold.
      - ``mesh_grid``: ``grid_slow_tile``; ``mesh_router``:
-       ``mesh_barrier_hold``; protocol model
+       ``mesh_barrier_hold``; protocol model; proofs ``mesh_hold`` and
+       ``mesh_flow`` (marker order)
    * - R4
      - An unused tile (TILE_EN clear, its engine in reset) never takes
        events. Its ejection queue fills, every head that includes the local
@@ -254,7 +257,7 @@ is run by ``make model``.
        specification states cycle by cycle. The link models return credits
        with that latency.
      - ``mesh_perf``: ``perf_five_streams``; ``mesh_grid``:
-       ``grid_hop_throughput``
+       ``grid_hop_throughput``; proof ``mesh_credit``
    * - R6
      - After a reset of one router, recovery by a STEP write releases holds
        but leaves buffers full. Stale step S + 1 flits reach tiles whose
@@ -366,5 +369,7 @@ is run by ``make model``.
      - contract violation
      - The local sent flag is set only by a marker that the local output
        sent since the last completion, STEP write or FLUSH.
-     - ``mesh_errors``: ``apb_step_write_marker_in_flight``; barrier checker
-       ``a_local_sent_after_issue``; proof ``mesh_barrier``
+     - ``mesh_errors``, ``mesh_errors_small``:
+       ``apb_step_write_marker_in_flight`` (fails on the earlier RTL);
+       barrier checker ``a_local_sent_after_issue``; proof ``mesh_barrier``
+       (fails on the earlier RTL)
