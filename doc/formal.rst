@@ -70,8 +70,10 @@ The seven proofs are listed below.
      - unbounded, induction depth 4
      - about 2 s
 
-``make formal`` runs every job, prints one line per proof and a closing
-count, and takes about 19 minutes on two cores. A proof passes only when
+``make formal`` runs the jobs side by side, ``JOBS`` at a time and at most
+two tasks of a job at once, prints one line per proof and a closing count.
+With ``JOBS=4`` it took about 17 minutes on a shared machine of 8 cores,
+where the accumulation and flow jobs set the time. A proof passes only when
 every task of its job ends in PASS. A failed or undecided proof, an error and a
 time-out (1,800 s a job) all fail. The time-out is twice the longest job, so
 a loaded machine does not end a proof that would pass. The results are left
