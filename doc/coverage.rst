@@ -239,7 +239,7 @@ uncovered code is listed below with the stimulus that reaches it.
 Mesh spike router
 -----------------
 
-The figures below were measured by the same run, with 14 suites and 106
+The figures below were measured by the same run, with 14 suites and 116
 tests on Verilator, all of which passed. Every line and branch of the
 router that is not excluded was reached, so no test was added for coverage.
 
@@ -260,7 +260,7 @@ router that is not excluded was reached, so no test was added for coverage.
      - 65 of 65
      - 36 of 36
    * - ``rtl/pb_mesh_eject.sv``
-     - 54 of 54
+     - 50 of 50
      - 26 of 26
    * - ``rtl/pb_mesh_inject.sv``
      - 112 of 112
@@ -272,28 +272,28 @@ router that is not excluded was reached, so no test was added for coverage.
      - 28 of 28
      - 18 of 18
    * - ``rtl/pb_mesh_regs.sv``
-     - 176 of 176
+     - 177 of 177
      - 70 of 70
    * - ``rtl/pb_mesh_switch.sv``
      - 25 of 25
      - 14 of 14
    * - Total
-     - 565 of 565 (100.0 %)
+     - 562 of 562 (100.0 %)
      - 286 of 286 (100.0 %)
 
 ``pb_mesh_pkg.sv`` and ``pb_mesh_router.sv`` hold no procedural code. Every
-bin of ``mesh.router`` was hit (10 bins). The router's checkers hold no
-cover property yet, so that part of the check counts none.
+bin of ``mesh.router`` was hit (10 bins), and so was every one of the five
+cover properties of the ejection checker (a beat waiting when TILE_EN clears
+and when FLUSH is set, a marker consumed and an event sunk around a waiting
+beat, and a beat taken with TILE_EN clear).
 
 Run time
 --------
 
-The run above started without a compiler cache and without a model left
-from an earlier run, as in CI. It took 17 minutes on three parallel jobs, on
-a shared machine that carried a load of about three from other work. A
-schedule of the same jobs on four workers, from the build and run times of
-that run, gives about 13 minutes, of which the neuron engine's suites alone
-would take about 7. The router suites that take longest are listed below.
+A run that started without a compiler cache and without a model left from
+an earlier run, as in CI, took 17 minutes on three parallel jobs, on a shared
+machine that carried a load of about three from other work. The run of the
+figures above took 16 minutes on four parallel jobs. The router suites that take longest are listed below.
 
 .. list-table::
    :header-rows: 1

@@ -168,7 +168,7 @@ targets are the router's design targets.
 | Worst setup path before layout | | switch region register through a link input's write into its store pointer (`u_switch.region_q` to `u_input.store_write_ptr_q`), +214 ps | `make synth-mesh` |
 | Cells (of which registers), synthesis | | 23,512 (6,061) | `make synth-mesh` |
 | Macros (1 neuron table, 4 record table) | 5 | 5 | `make synth-mesh` |
-| Line coverage of the router RTL | at least 90 % | 100.0 % (565 of 565) | `make coverage` |
+| Line coverage of the router RTL | at least 90 % | 100.0 % (562 of 562) | `make coverage` |
 | Branch coverage of the router RTL | at least 90 % | 100.0 % (286 of 286) | `make coverage` |
 | Cover points and cover properties of the router | all hit | all hit | `make coverage` |
 | Proofs of the router: flow and order on a 2 by 2 mesh | proved | bounded, 12 and 14 cycles | `make formal` |
