@@ -518,8 +518,9 @@ the step.
        not the event port register holds a beat.
    * - Marker
      - Consumed when the event port register is empty or its beat is taken
-       in the same cycle, so every event ahead of it has been accepted. The local output then counts as
-       having sent marker(S).
+       in the same cycle, so every event ahead of it has been accepted.
+       The local output then counts as having sent marker(S), as section
+       Marker wave states.
      - Consumed, one per cycle, whether or not the event port register
        holds a beat.
 
