@@ -107,9 +107,10 @@ been delivered.
 The router is released with the project's release 1.1. It is laid out whole
 at full size and meets timing at both corners, its synthesized and routed
 netlists are proved equal to the RTL (`make pnr`), every line and branch of
-its RTL is covered, and its link credits, flit flow, marker order, hold,
-barrier completion and arbitration bound are proved (`make formal`). The
-known issues hold no data corruption or hang.
+its RTL is covered, and its link credits, hold, barrier completion and
+arbitration bound are proved unbounded and its flit flow and marker order to
+a stated depth (`make formal`). The known issues hold no data corruption or
+hang.
 
 ```
                                     link N
