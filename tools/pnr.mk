@@ -64,14 +64,11 @@ endef
 pnr-layout: synth-netlist
 	$(PNR_RECIPE)
 
-# The router is synthesized by its own target, because synth-netlist runs
-# once in a make call and pb_core's layout takes it.
-pnr-layout-mesh: PNR_BLOCK_DIR     = $(PNR_MESH_DIR)
-pnr-layout-mesh: PNR_BLOCK_CONFIG  = $(PNR_MESH_CONFIG)
-pnr-layout-mesh: PNR_BLOCK_CORES   = $(PNR_MESH_CORES)
-pnr-layout-mesh: PNR_BLOCK_SIGNOFF = $(PNR_SIGNOFF_MESH)
-pnr-layout-mesh: SYNTH_DIR         = build/synth-mesh
-pnr-layout-mesh: SYNTH_TOP         = pb_mesh_router
-pnr-layout-mesh: SYNTH_SDC         = syn/pb_mesh_router.sdc
-pnr-layout-mesh: synth-mesh
-	$(PNR_RECIPE)
+# The router runs the same target in a make call of its own, with the
+# synthesis settings that synth-mesh and its sign-off read (SYNTH_MESH).
+pnr-layout-mesh:
+	@$(MAKE) --no-print-directory pnr-layout $(SYNTH_MESH) \
+	    PNR_BLOCK_DIR=$(PNR_MESH_DIR) \
+	    PNR_BLOCK_CONFIG=$(PNR_MESH_CONFIG) \
+	    PNR_BLOCK_CORES=$(PNR_MESH_CORES) \
+	    PNR_BLOCK_SIGNOFF=$(PNR_SIGNOFF_MESH)
