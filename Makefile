@@ -32,10 +32,12 @@ TALLY = echo "$@: $$passed passed, $$failed failed"; test $$failed -eq 0
 # ============================================================================
 # Lint
 # ============================================================================
-LINT_CORE := --top pb_core -f rtl/pb_core.f
-LINT_MESH := --top pb_mesh_router -f rtl/pb_mesh_router.f
-CHK_CORE  := -f rtl/chk/pb_chk.f
-CHK_MESH  := -f rtl/chk/pb_mesh_chk.f
+LINT_CORE  := --top pb_core -f rtl/pb_core.f
+LINT_MESH  := --top pb_mesh_router -f rtl/pb_mesh_router.f
+LINT_PLAST := --top pb_plast -f rtl/pb_plast.f
+CHK_CORE   := -f rtl/chk/pb_chk.f
+CHK_MESH   := -f rtl/chk/pb_mesh_chk.f
+CHK_PLAST := -f rtl/chk/pb_plast_chk.f
 
 VERILATOR_LINT := verilator --lint-only -Wall --assert lint/verilator.vlt
 SLANG_LINT     := slang -Werror
@@ -55,6 +57,10 @@ lint:
 	run_check lint-slang-mesh $(SLANG_LINT) $(LINT_MESH); \
 	run_check lint-verilator-mesh-chk $(VERILATOR_LINT) $(LINT_MESH) $(CHK_MESH); \
 	run_check lint-slang-mesh-chk $(SLANG_LINT) $(LINT_MESH) $(CHK_MESH); \
+	run_check lint-verilator-plast $(VERILATOR_LINT) $(LINT_PLAST); \
+	run_check lint-slang-plast $(SLANG_LINT) $(LINT_PLAST); \
+	run_check lint-verilator-plast-chk $(VERILATOR_LINT) $(LINT_PLAST) $(CHK_PLAST); \
+	run_check lint-slang-plast-chk $(SLANG_LINT) $(LINT_PLAST) $(CHK_PLAST); \
 	run_check lint-format $(FORMAT_VERIFY) $(FORMAT_FILES); \
 	$(TALLY)
 
@@ -69,11 +75,16 @@ elab:
 	@$(RUN_CHECK); \
 	run_check elab $(MAKE) --no-print-directory synth-read; \
 	run_check elab-mesh $(MAKE) --no-print-directory synth-read $(ELAB_MESH); \
+	run_check elab-plast $(MAKE) --no-print-directory synth-read $(ELAB_PLAST); \
 	$(TALLY)
 
 # synthesis read of the mesh router
 ELAB_MESH = ELAB_DIR=build/elab-mesh ELAB_TOP=pb_mesh_router \
             ELAB_FILELISTS=rtl/pb_mesh_router.f ELAB_MACROS=fakeram7_2048x39
+
+# synthesis read of the plasticity engine
+ELAB_PLAST = ELAB_DIR=build/elab-plast ELAB_TOP=pb_plast \
+             ELAB_FILELISTS=rtl/pb_plast.f ELAB_MACROS='fakeram7_2048x39 fakeram7_256x32'
 
 # ============================================================================
 # Synthesis
