@@ -37,7 +37,7 @@ LINT_MESH  := --top pb_mesh_router -f rtl/pb_mesh_router.f
 LINT_PLAST := --top pb_plast -f rtl/pb_plast.f
 CHK_CORE   := -f rtl/chk/pb_chk.f
 CHK_MESH   := -f rtl/chk/pb_mesh_chk.f
-CHK_PLAST := -f rtl/chk/pb_plast_chk.f
+CHK_PLAST  := -f rtl/chk/pb_plast_chk.f
 
 VERILATOR_LINT := verilator --lint-only -Wall --assert lint/verilator.vlt
 SLANG_LINT     := slang -Werror
