@@ -90,8 +90,8 @@ module pb_plast_tap
   logic                                   post_late_s1;
   logic                                   post_out_of_window_s1;
 
-  pre_flags_t          [  FLAG_BANKS-1:0] pre_flag_q;
-  post_flags_t         [  FLAG_BANKS-1:0] post_flag_q;
+  pre_flags_t          [  FLAG_BANKS-1:0] pre_flag_banks;
+  post_flags_t         [  FLAG_BANKS-1:0] post_flag_banks;
   pre_flags_t                             pre_read_flags;
   post_flags_t                            post_read_flags;
 
@@ -204,32 +204,38 @@ module pb_plast_tap
   // Fired flags
   // ==========================================================================
   // The bank of a recorded beat is bit 0 of its tag. A clear of a bank in
-  // the same cycle wins over the set.
+  // the same cycle wins over the set. Each bank is its own variable of 4,096
+  // bits at most, the largest array kept in flops.
   for (genvar b = 0; b < FLAG_BANKS; b++) begin : g_bank
+    pre_flags_t  pre_flag_q;
+    post_flags_t post_flag_q;
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        pre_flag_q[b] <= '0;
+        pre_flag_q <= '0;
       end else if (seq_tap_clear[b]) begin
-        pre_flag_q[b] <= '0;
+        pre_flag_q <= '0;
       end else if (pre_record_s1 && (pre_tag_s1[0] == b[0])) begin
-        pre_flag_q[b][pre_axon_s1[AXON_W-1:PRE_BIT_W]][pre_axon_s1[PRE_BIT_W-1:0]] <= 1'b1;
+        pre_flag_q[pre_axon_s1[AXON_W-1:PRE_BIT_W]][pre_axon_s1[PRE_BIT_W-1:0]] <= 1'b1;
       end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        post_flag_q[b] <= '0;
+        post_flag_q <= '0;
       end else if (seq_tap_clear[b]) begin
-        post_flag_q[b] <= '0;
+        post_flag_q <= '0;
       end else if (post_record_s1 && (post_tag_s1[0] == b[0])) begin
-        post_flag_q[b][post_neuron_s1[NEURON_W-1:POST_BIT_W]][post_neuron_s1[POST_BIT_W-1:0]]
-            <= 1'b1;
+        post_flag_q[post_neuron_s1[NEURON_W-1:POST_BIT_W]][post_neuron_s1[POST_BIT_W-1:0]] <= 1'b1;
       end
     end
+
+    assign pre_flag_banks[b]  = pre_flag_q;
+    assign post_flag_banks[b] = post_flag_q;
   end
 
-  assign pre_read_flags  = pre_flag_q[seq_tap_read_bank];
-  assign post_read_flags = post_flag_q[seq_tap_read_bank];
+  assign pre_read_flags  = pre_flag_banks[seq_tap_read_bank];
+  assign post_read_flags = post_flag_banks[seq_tap_read_bank];
 
   // ==========================================================================
   // Sweep lookups (s1 address, s2 flag)

@@ -71,8 +71,8 @@ bind pb_plast_tap pb_plast_tap_chk u_pb_plast_tap_chk (
     .trace_tap_post_rd     (trace_tap_post_rd),
     .trace_tap_post_group  (trace_tap_post_group),
     .tap_trace_post_flags  (tap_trace_post_flags),
-    .pre_flag_q            (pre_flag_q),
-    .post_flag_q           (post_flag_q),
+    .pre_flag_q            (pre_flag_banks),
+    .post_flag_q           (post_flag_banks),
     .pre_record_s1         (pre_record_s1),
     .post_record_s1        (post_record_s1),
     .pre_bank_s1           (pre_tag_s1[0]),
@@ -256,10 +256,12 @@ bind pb_plast_wb pb_plast_wb_chk #(
     .m_axi_rready       (m_axi_rready)
 );
 
+// The neuron engine's binds already name a u_pb_fifo_chk in every FIFO, so
+// this one has a name of its own and both lists can be built together.
 bind pb_fifo pb_fifo_chk #(
     .WIDTH(WIDTH),
     .DEPTH(DEPTH)
-) u_pb_fifo_chk (
+) u_pb_fifo_plast_chk (
     .clk      (clk),
     .rst_n    (rst_n),
     .push     (push),

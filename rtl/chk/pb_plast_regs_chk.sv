@@ -235,11 +235,12 @@ module pb_plast_regs_chk
   // ==========================================================================
   // Wait states and windows
   // ==========================================================================
+  // A setup phase seen in reset is answered one cycle late, with PSLVERR
   a_register_no_wait :
-  assert property (setup && !(is_window && !refused && !is_row_write) |=> s_apb_pready);
+  assert property (rst_n && setup && !(is_window && !refused && !is_row_write) |=> s_apb_pready);
 
   a_window_bounded_wait :
-  assert property (setup && is_window && !refused && !is_row_write |=> !s_apb_pready ##1
+  assert property (rst_n && setup && is_window && !refused && !is_row_write |=> !s_apb_pready ##1
       (##[0:WindowWaitMax-1] s_apb_pready));
 
   a_one_macro_access :
