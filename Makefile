@@ -91,8 +91,8 @@ ELAB_PLAST = ELAB_DIR=build/elab-plast ELAB_TOP=pb_plast \
 # ============================================================================
 # Full-size netlists and timing at the slow corner, reports in build/synth
 # for the neuron engine and build/synth-mesh for the mesh router
-.PHONY: synth synth-core synth-mesh
-synth: synth-core synth-mesh
+.PHONY: synth synth-core synth-mesh synth-plast
+synth: synth-core synth-mesh synth-plast
 
 synth-core: synth-netlist
 
@@ -107,6 +107,19 @@ SYNTH_MESH = SYNTH_DIR=build/synth-mesh \
 
 synth-mesh:
 	@$(MAKE) --no-print-directory synth-netlist $(SYNTH_MESH)
+
+# Plasticity engine settings: eight plastic table macros in the sweep and six
+# trace macros, with both resets
+SYNTH_PLAST = SYNTH_DIR=build/synth-plast \
+              SYNTH_TOP=pb_plast \
+              SYNTH_RESET='rst_n axi_rst_n' \
+              SYNTH_FILELISTS=rtl/pb_plast.f \
+              SYNTH_SDC=syn/pb_plast.sdc \
+              ELAB_MACROS='fakeram7_2048x39 fakeram7_256x32' \
+              SYNTH_MACROS='u_sweep.* fakeram7_2048x39 8 u_trace.* fakeram7_256x32 6'
+
+synth-plast:
+	@$(MAKE) --no-print-directory synth-netlist $(SYNTH_PLAST)
 
 # ============================================================================
 # Layout
