@@ -34,6 +34,12 @@ UNITS = {
     "mesh_eject":   (["rtl/pb_mesh_eject.sv"], "mesh_router"),
     "mesh_barrier": (["rtl/pb_mesh_barrier.sv"], "mesh_router"),
     "mesh_regs":    (["rtl/pb_mesh_regs.sv"], "mesh_regs"),
+    "plast_tap":    (["rtl/pb_plast_tap.sv"], "plast_modes"),
+    "plast_seq":    (["rtl/pb_plast_seq.sv"], "plast_modes"),
+    "plast_trace":  (["rtl/pb_plast_trace.sv"], "plast_corners"),
+    "plast_sweep":  (["rtl/pb_plast_sweep.sv"], "plast_corners"),
+    "plast_wb":     (["rtl/pb_plast_wb*.sv"], "plast_reset"),
+    "plast_regs":   (["rtl/pb_plast_regs.sv"], "plast_regs"),
 }
 
 # Fixed operator list: the first one that applies to a drawn line is used.
