@@ -12,15 +12,17 @@ between the barrier controller, the event sources and the tile.
 macros, the wrap stage, the accumulate pipeline, forwarding, combining and the
 Clear walk. Both run at the smallest size at which requests collide. The link
 and barrier protocol of the mesh spike router is covered by
-``murphi/mesh_protocol.m`` (section 3), and ``make model`` checks all three
-(section 4).
+``murphi/mesh_protocol.m`` (section 3), the step sequence, flag banks and
+weight writer of the plasticity engine by ``murphi/plast_protocol.m`` (section
+4), and ``make model`` checks all four (section 5).
 
 The decisions in sections 1.4 and 2.4 are binding on the RTL of
-``pb_step_seq``, ``pb_ingress`` and ``pb_ring_bank``, and those in section 3.4
-on ``pb_mesh_router``. Each counterexample in
-sections 1.5, 2.5 and 3.5 is a test case for the testbench. Each was found by a
-run of the model with one rule taken out or changed (for case S-1, with a
-stricter property), and the models as committed pass.
+``pb_step_seq``, ``pb_ingress`` and ``pb_ring_bank``, those in section 3.4
+on ``pb_mesh_router``, and those in section 4.4 on ``pb_plast``. Each
+counterexample in sections 1.5, 2.5, 3.5 and 4.5 is a test case for the
+testbench. Each was found by a run of the model with one rule taken out or
+changed (for case S-1, with a stricter property), and the models as committed
+pass.
 
 Step protocol model
 ===================
@@ -658,12 +660,294 @@ with ``modes_run_into_flush`` for the stopped barrier it warns of, in
 M-4 and M-5 are covered by ``grid_slow_tile`` in ``mesh_grid`` and by
 ``mesh_barrier_hold`` in ``mesh_router``.
 
+Plasticity engine model
+=======================
+
+Model
+-----
+
+The model covers the step sequence of the plasticity engine with its two
+flag banks, and the weight writer with its reads and writes in flight against
+a memory, across both resets. The taps and the writer meet only through the
+sweep, so the model runs in one of two modes, chosen at the start, and the
+two state spaces add instead of multiplying.
+
+In the tap mode one rule firing is one clock cycle, in which the barrier
+controller, the pre tap, the sequencer and an APB host act together. The
+controller runs a correct four-phase handshake and may raise ``step_req`` in
+any cycle in which ``step_done`` is low. The tap takes a beat tagged P, N or
+N+1, relative to N in that cycle, or none. Each beat is classified as the
+plasticity engine interface specification states (section 3.2), and a
+recorded beat sets its flag at the end of the cycle after its handshake. The
+sequencer takes the request, drains, sweeps for one or two cycles, runs the
+trace pass and the flag clear and raises ``step_done``. A request taken with
+ENABLE clear is answered with the flag clear alone. The host writes
+CTRL.ENABLE (set or clear), STEP (any value) or CLEAR, each with a setup and
+an access cycle that hold requests, and the write is refused where the
+specification refuses it. The engine reset comes once, between any two
+cycles, and the tap is not ready in the first cycle after it.
+
+In the writer mode every channel transfer is a message. A learning step
+queues 2 or 3 updates of distinct slots, and the next step may start as soon
+as the last of them is queued, because ``step_done`` does not wait for the
+writer. The engine issues reads in queue order, takes their data, builds one
+write per update, and the port holds ``arvalid``, ``awvalid`` and ``wvalid``
+with their payloads until the memory takes them. The memory takes AR, AW and
+W on their own channels with any delay, returns R in order, performs a write
+once it holds both its AW and its W, and returns B in order. One R and one B
+per run may carry an error. The engine reset and the port reset (with the
+memory) each come once, at any point. The port reset takes four moves: the
+port and the memory are cleared, the engine sees the reset through the
+synchronizer and drops its updates, the port leaves reset, and the engine
+sees it back.
+
+Size and what is left out
+-------------------------
+
+The model is reduced as listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - In the model
+   * - Step numbers
+     - Modulo 4 in the tap mode, which tells N, P and older steps apart
+   * - Taps and flags
+     - The pre tap with one axon, so each bank is one flag. The post tap
+       works in the same way.
+   * - Sweep
+     - One or two cycles in the tap mode, with no updates. In the writer
+       mode the drain, trace pass, flag clear and handshake are folded into
+       the start and end of the sweep, which is all that meets the writer.
+   * - Updates
+     - 2 or 3 per step, to slots 0 to 2, through a 2-entry update queue
+   * - Limits
+     - 2 reads outstanding, 2 writes awaiting a response, 3 updates held
+       between their read and their write. The held limit does not bind at
+       this size.
+   * - Slot content
+     - One bit per slot that every write flips, so a write based on stale
+       data is seen
+   * - Steps of the writer
+     - Told apart by a number from 0 to 3, the lowest that no live update
+       uses
+   * - CLEAR
+     - 2 cycles
+   * - Errors and resets
+     - One read error, one write error, one engine reset and one port reset
+       per run
+
+The model leaves out the learning arithmetic and the trace and eligibility
+values, STEP_PROTOCOL errors, the table windows, the counters (each drop is a
+move that the RTL counts), MODULATOR and LEARN, stray R and B beats, and the
+APB access in the first cycle after reset. In the writer mode it leaves out
+the cycle timing of the port and the memory, beats and steps with ENABLE
+clear, and after an engine reset it takes ENABLE and LEARN as written again
+by software. It does not combine the beats of the tap mode with the updates
+of the writer mode.
+
+Properties
+----------
+
+The properties checked are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Check
+   * - No flag outlives its step
+     - Every flag that is set belongs to step N or P, sits in bank step mod 2
+       and was set by a beat recorded since the last STEP write, CLEAR or
+       reset. The one cycle in which a STEP write or CLEAR clears the banks
+       is exempt.
+   * - No beat lost before the drain
+     - In every sweep and trace pass cycle no beat of step P is on its way
+       to its flag, and the flag of bank P mod 2 is set exactly when a beat
+       tagged P has been recorded since the bank was last cleared.
+   * - One read and one write
+     - Every queued update issues one read and, after OKAY data, one write
+       of its slot, or leaves at a read error or a port reset (both counted)
+       or at an engine reset. The memory writes only for an update that is
+       writing, every R and B is taken by the update it belongs to, and an
+       idle writer holds no update.
+   * - Step order
+     - When a read leaves, no write of another step is pending or awaiting
+       its response at the port or in the memory, and every write that the
+       memory performs is based on the latest content of its slot.
+   * - Valid hold
+     - A reset of the engine alone lowers no ``arvalid``, ``awvalid`` or
+       ``wvalid``.
+   * - Handshake
+     - No message arrives in a state that does not expect it: ``step_req``
+       falling during a step, ``step_done`` high with no request, or an R or
+       B beat that no update waits for.
+   * - Progress
+     - No state is without a successor, and from every state a step can
+       complete (tap mode) and the writer can settle every update it holds
+       (writer mode), by rumur's liveness check.
+
+The run also reaches each of these cover points: a beat tagged P taken in the
+request cycle and still on its way in the drain, a sweep that reads a flag of
+step P, a STEP write with a beat in its access cycle, a step with ENABLE clear
+that clears a flag of step P, a request waiting for CLEAR, a step that starts
+with writes of the previous step in flight, a first read waiting for the
+previous step's write response, a sweep stalled on a full queue, a stale R and
+a stale write after an engine reset, updates waiting in the queue during a
+port reset, each limit reached, and a read error that drops an update.
+
+Decisions
+---------
+
+The model required the decisions below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 94
+
+   * - #
+     - Decision
+   * - L1
+     - A write is pending at the port from the rise of its ``awvalid`` or
+       ``wvalid`` until its B. The first read of a step, and so the first read
+       after an engine reset, waits until no write is pending. Counting only
+       AW handshakes less B handshakes lets a read pass a stale write whose
+       address the memory has not yet taken (case L-1).
+   * - L2
+     - A STEP write or CLEAR whose access phase is in cycle c clears both
+       banks in cycle c + 1, and the tap sets every flag at the end of the
+       cycle after its handshake, never earlier. A clear in cycle c leaves
+       the flag of a beat taken in cycle c (case L-2), and a flag set in its
+       own handshake cycle is lost to the clear when the beat comes in cycle
+       c + 1 (case L-3).
+   * - L3
+     - A step taken with ENABLE clear still clears bank P mod 2 before
+       ``step_done`` rises (case L-4). Its clear comes no earlier than the
+       request cycle, so it also removes the flag of a beat taken in the
+       cycle before the request.
+   * - L4
+     - The synchronizer that tells the engine of a port reset asserts with
+       ``axi_rst_n`` and releases two cycles after it, and the port takes no
+       work from the engine until the engine has seen the reset and its
+       end. A plain two-flop synchronizer can miss a short pulse or report
+       it after the port is back, and the engine then drops an update whose
+       read is already in the memory (case L-5).
+   * - L5
+     - The first read of a step waits until every earlier update has had its
+       write response or has been dropped (case L-6).
+   * - L6
+     - The valids and payloads of the port are on ``axi_rst_n``, so a reset
+       of the engine alone lowers none of them (case L-7).
+   * - L7
+     - An engine reset loads the port's stale counts with its reads
+       outstanding plus a waiting ``arvalid``, and its writes awaiting a
+       response plus a waiting ``awvalid``. The port discards that many R and
+       B beats before it hands any to the engine (case L-8).
+   * - L8
+     - Reads are also limited by the updates held between their read and
+       their write, so the engine always has room for read data and
+       ``rready`` stays high. The interface specification sets the limit at
+       32, and it does not bind in the model.
+   * - L9
+     - CLEAR treats the flags as a STEP write does: beats taken up to its
+       access phase leave no flag, and beats taken from the next cycle are
+       recorded.
+
+Counterexamples
+---------------
+
+The cases below were found with the rule named in the first column taken out
+or changed. Cycle 0 is the first cycle of a case, the engine starts out of
+reset with ENABLE and LEARN set and N = 0, and slot ``i`` holds weight 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 14 30 25 25
+
+   * - #
+     - Rule
+     - Stimulus
+     - Expected outcome
+     - Observed in the model
+   * - L-1
+     - pending writes counted from the AW handshake
+     - A step queues one update of slot ``i``. Its R returns, ``awvalid`` and
+       ``wvalid`` rise, and the memory holds ``awready`` and ``wready`` low.
+       Reset ``rst_n`` alone, set ENABLE and LEARN again and run a step that
+       queues an update of slot ``i``.
+     - The new read waits until the old write has had its B, and slot ``i``
+       ends with both updates applied.
+     - The new read leaves with the old write still waiting, and can return
+       the weight from before the old update.
+   * - L-2
+     - banks cleared in the access cycle
+     - Write STEP with its current value, and offer a pre beat tagged P in
+       the access cycle. Run a step.
+     - The beat counts in CNT_PRE and leaves no flag. The step sees no pre
+       activity for the axon.
+     - The flag of the beat survives the clear and is read as activity of
+       step P.
+   * - L-3
+     - flag set in the handshake cycle
+     - Write STEP, raise ``step_req`` so that the request is taken in the
+       cycle after the access phase, and offer a pre beat tagged P in that
+       cycle.
+     - The beat is recorded, and the step's sweep and trace pass use it.
+     - The clear of the STEP write removes the flag, and the step sees no
+       activity.
+   * - L-4
+     - no clear on a step with ENABLE clear
+     - Clear ENABLE with a CTRL write and offer a pre beat tagged P in its
+       access cycle. The request is taken in the next cycle. Set ENABLE and
+       run two steps.
+     - The disabled step clears the flag, and neither later step sees the
+       beat.
+     - The flag outlives its step and is read two steps later as activity of
+       that step.
+   * - L-5
+     - plain two-flop synchronizer
+     - With an update waiting in the queue, pulse ``axi_rst_n`` for one
+       cycle.
+     - The update is served after the pulse and written once. Nothing is
+       dropped.
+     - The engine issues the read after the port is back, then sees the
+       reset and drops the update, and the R beat arrives for no update.
+   * - L-6
+     - first read waits for earlier writes
+     - A step queues updates of slots 0 and 1, and the next step the same.
+       The memory answers slot 0 of the first step with SLVERR and holds the
+       write responses.
+     - No read of the second step leaves before the B of slot 1 of the first
+       step.
+     - The second step's read of slot 1 leaves while the first step's write
+       of slot 1 is pending.
+   * - L-7
+     - valids on ``rst_n``
+     - Hold ``arready`` low with ``arvalid`` high and reset ``rst_n`` alone.
+     - ``arvalid`` stays high until its handshake, and its R is discarded
+       without an error.
+     - ``arvalid`` falls before its handshake.
+   * - L-8
+     - no stale counts
+     - Reset ``rst_n`` alone with one read outstanding.
+     - The R beat is taken and discarded without an error or a count.
+     - The R beat reaches the engine, which waits for no read. With a new
+       read issued it would be taken as that read's data.
+
+Each case should run as a top-level test of the engine against the reference
+model, with an AXI4 protocol checker on the master port. L-1, L-5, L-7 and L-8
+belong to ``plast_reset``, L-2, L-3 and L-4 to ``plast_modes``, and L-6, with
+write responses held back and error responses, to ``plast_errors``.
+
 Running the models
 ==================
 
 ``make model`` generates each verifier with rumur 2025.02.02 (stuck-state
 deadlock detection, two threads), compiles it with ``-O2 -mcx16`` and runs
-the three models one after the other. It fails on any error, a time-out of 300
+the four models one after the other. It fails on any error, a time-out of 300
 seconds per model, or a log without the verifier's verdict. It runs outside
 CI, and its output goes to ``build/murphi``. The last runs gave the results
 below.
@@ -688,9 +972,14 @@ below.
      - 2,100,782
      - 12,726,844
      - 244 s
+   * - ``plast_protocol.m``
+     - 1,400,718
+     - 7,054,336
+     - 76 s
 
 Most of the ring bank run time is the liveness proof, which runs on one
 thread after the search. The mesh model is close to the time limit on a loaded
 machine, and a larger spike pattern or a third spiking tile needs a longer
-limit. The variants that produced the counterexamples are
-not part of ``make model``.
+limit. The plasticity model took 211 s on a machine loaded with other
+simulations, about half of it in the liveness proof. The variants that
+produced the counterexamples are not part of ``make model``.

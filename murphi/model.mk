@@ -4,7 +4,7 @@
 
 MODEL_SRC     := murphi
 MODEL_BUILD   := build/murphi
-MODEL_NAMES   := step_protocol ring_bank mesh_protocol
+MODEL_NAMES   := step_protocol ring_bank mesh_protocol plast_protocol
 MODEL_TIMEOUT ?= 300
 RUMUR         ?= rumur
 MODEL_CC      ?= cc
