@@ -373,3 +373,84 @@ is run by ``make model``.
        ``apb_step_write_marker_in_flight`` (fails on the earlier RTL);
        barrier checker ``a_local_sent_after_issue``; proof ``mesh_barrier``
        (fails on the earlier RTL)
+
+Plasticity engine
+=================
+
+The plasticity engine's plan was reviewed before its RTL was written, against
+the requirements, the plan and the interfaces of the neuron engine that it
+uses (the event and spike beats, the step handshake and barrier contract, the
+AXI4 table port and the synapse slot). Cases were worked through it in
+ordinary operation, at limits, with errors, resets and mode changes, and
+against the budgets. Each fault that could be shown with a failing case is
+listed below with the fix made in the plan and the test or run that covers
+it. Tests named below are in the suites of ``dv/suites``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 12 26 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - In a tile, the neuron engine's ingress is full at ``step_req`` for
+       step N and its last events tagged N-1 are still offered. A tap that
+       sees beats only at the neuron engine's handshake ends its drain early
+       and then drops those events as late, so flags, traces and eligibility
+       miss them on every loaded step.
+     - data loss
+     - The taps are always ready, and in a tile they are fed by a broadcast
+       that hands each beat to the engine in the first cycle it is offered.
+       The barrier contract's "offered before ``step_req``" then makes the
+       taps complete at the drain.
+     - ``plast_tile``: ``tile_learning``, ``tile_learning_step_wrap``;
+       ``plast_errors``: ``late_beats_around_request``; ``plast_random``:
+       ``random_steps_joint_writes``, ``random_steps_all_channels``
+   * - P2
+     - With 16 updates in flight held from AR to B, a read latency of 16
+       cycles gives at most 16 / 19 = 0.84 updates a cycle, below the 0.9
+       target.
+     - target missed
+     - Reads in flight (16) and writes awaiting their response (16) are
+       counted apart, so a read's slot is freed when its data returns.
+     - ``plast_perf``: ``perf_updates``
+   * - P3
+     - ``step_done`` waits for every write response. Through the neuron
+       engine's table port (one access in eight guaranteed, three accesses
+       per update) a learning step of 16,384 updates holds the whole mesh's
+       barrier for about 400,000 cycles.
+     - barrier stalled
+     - ``step_done`` rises after the trace pass, and writes of step N do not
+       hold it. The first read of step N+1 waits for the last write response
+       of step N.
+     - ``plast_modes``: ``writes_outstanding_at_done``; ``plast_tile``
+       reports the tile step time
+   * - P4
+     - Flags are set in step 10, ENABLE is cleared, step 11 is answered at
+       once without a trace pass, ENABLE is set and beats of step 12 go to
+       the same bank. Step 13 sees the stale flag of step 10 as activity of
+       step 12. A STEP write leaves the same kind of stale flags.
+     - data corruption
+     - Every answered step clears bank P mod 2 before ``step_done``, and a
+       STEP write clears both banks.
+     - ``plast_modes``: ``enable_stale_flags``,
+       ``step_write_clears_both_banks``
+   * - P5
+     - The engine is reset alone with reads outstanding. The old data of
+       slot i1 is taken as the answer for slot j, which is written with slot
+       i1's target and delay. With an AW taken and its W not yet sent, the
+       next W pairs with the old AW, every later write lands one behind and
+       the last B never returns.
+     - data corruption, hang
+     - The AXI4 master port is on its own reset, ``axi_rst_n``, shared with
+       the memory side. A reset of the engine alone finishes every transfer
+       that has started and discards stale R and B beats. A reset of the
+       port with the memory drops the updates in flight with
+       ERROR.BUS_RESET.
+     - ``plast_reset``: ``engine_reset_reads_outstanding``,
+       ``engine_reset_write_half_done``, ``port_reset_mid_step``,
+       ``first_cycle_after_engine_reset``, ``first_cycle_after_port_reset``;
+       AXI4 rules in the top-level and writer checkers, with no waiver
