@@ -354,7 +354,9 @@ following hold:
 - no CLEAR runs (STATUS.CLEARING clear),
 - no APB access that holds requests is in its setup or access phase. These
   are accesses to the table windows and writes of CTRL, STEP, RULE_TRACE,
-  RULE_ELIG, RULE_WEIGHT, PLASTIC_BASE, PLASTIC_COUNT and SYN_ADDR.
+  RULE_ELIG, RULE_WEIGHT, PLASTIC_BASE, PLASTIC_COUNT and SYN_ADDR. Such an
+  access holds the request even when it is refused, including the refused
+  access phase in the first cycle after reset (section 7.1).
 
 CTRL.ENABLE, CTRL.LEARN and MODULATOR are sampled in that cycle and hold for
 the whole step. A step that has started completes even if ENABLE is cleared.
@@ -1044,7 +1046,8 @@ clears the port: ``arvalid``, ``awvalid``, ``wvalid``, ``rready`` and
 ``bready`` are low while ``axi_rst_n`` is low and in the first cycle after
 it, and the outstanding and pending counts are zero. The engine sees the port
 reset through a synchronizer and then drops every update that had left the
-update queue, whether its read was issued or about to be, its data had
+update queue, whether its read was issued or about to be (at most two updates
+wait between the queue and the read address channel), its data had
 returned, or its write was issued or awaiting its response. CNT_ERR_BUS_RESET
 increases by the number of updates dropped, and ERROR.BUS_RESET is set if at
 least one was dropped. The drop is counted a few cycles after ``axi_rst_n``
@@ -1084,8 +1087,10 @@ error. Reserved bits read as zero and writes to them are ignored.
 
 The effect of a register write on STATUS, ERROR and the counters is visible
 to a read whose setup phase starts eight or more cycles after the write
-completes, and a register write that changes the engine's behaviour acts from
-the cycle after its access phase.
+completes. The same holds for the effect of a beat, a handshake at the AXI4
+port or a change of ``step_req`` on the counters and ERROR, counted from the
+cycle in which it happens. A register write that changes the engine's
+behaviour acts from the cycle after its access phase.
 
 Register map
 ------------

@@ -96,7 +96,8 @@ module pb_plast_seq_chk
   logic take;
 
   assign quiet = !seq_regs_stepping && !seq_regs_clearing;
-  assign take = quiet && step_req && !step_done && !regs_seq_hold && !regs_seq_clear
+  // Nothing is taken in reset, whatever the inputs show there
+  assign take = rst_n && quiet && step_req && !step_done && !regs_seq_hold && !regs_seq_clear
              && !regs_seq_step_wr;
 
   a_take_when_allowed :
