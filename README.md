@@ -1,14 +1,17 @@
 # Phoebe-SNN
 
 Phoebe-SNN is one tile of an event-driven inference chip. This repository
-holds two of its blocks, each usable alone: the neuron engine (`pb_core`)
-and the mesh spike router (`pb_mesh_router`) that sits beside it in every
-tile. Both are hand-written SystemVerilog for one 400 MHz clock on ASAP7 with
-its SRAM macros.
+holds three of its blocks, each usable alone: the neuron engine (`pb_core`),
+the mesh spike router (`pb_mesh_router`) that sits beside it in every tile,
+and the synaptic plasticity engine (`pb_plast`). All are hand-written
+SystemVerilog for one 400 MHz clock on ASAP7 with its SRAM macros.
 
 This is release 1.1 of the project: the neuron engine at its release 1.0 and
-the mesh spike router, both laid out at full size and signed off. Each block
-is usable alone.
+the mesh spike router, both laid out at full size and signed off. The
+plasticity engine is built with every feature of its specification and
+tested at its top level and in a tile with the neuron engine, and is
+synthesized at full size. It is not yet part of a release: its coverage,
+proofs and layout have not been run.
 
 ## Neuron engine
 
@@ -195,14 +198,93 @@ figures are listed below.
 | Macros | 5 | 5 | `make pnr` |
 | Core area, utilization with macros | | 34,152 um2, 62.0 % | `make pnr` |
 
+## Plasticity engine
+
+The plasticity engine learns the weights of a window of up to 16,384 plastic
+synapses from the activity of its tile. It watches the tile's axon events and
+spikes, keeps an 8-bit trace per axon and per neuron and a 16-bit eligibility
+per plastic synapse, and on steps with a non-zero modulator writes each weight
+change into an external synapse memory as a read-modify-write over AXI4. In a
+tile that memory is the neuron engine's synapse table, reached through its
+table port.
+
+```
+ s_axis_pre  --> pb_plast_tap --> fired flags, two banks by step parity
+ s_axis_post -->      |
+                      v
+ step_req/step_done <--> pb_plast_seq --> pb_plast_sweep --(index, d)--> pb_plast_wb --> m_axi (64 bits)
+                      |                  plastic table,      ^          update queue,
+                      |                  8 banks             |          reads and writes
+                      +------------> pb_plast_trace ---------+          in flight, own reset
+                                     x 4,096, y 2,048
+ APB <--> pb_plast_regs (control, rule, window, table windows, counters, errors)
+```
+
+### Features
+
+- Two AXI4-Stream taps in the neuron engine's event and spike formats,
+  always ready and taking one beat a cycle each, with a step window that
+  drops late and out-of-window beats.
+- A learning rule of pre and post traces with rounded decay and saturating
+  increments, an eligibility per plastic synapse with retention, potentiation
+  and depression terms, and a weight change scaled by a signed modulator and
+  clamped to WMIN and WMAX.
+- A sweep of one plastic synapse a cycle over a table of eight single-port
+  macros, with each multiplier in its own pipeline stage, and a trace pass
+  over all 6,144 traces at eight x and four y traces a cycle.
+- An AXI4 master with up to 16 reads in flight and 16 writes awaiting their
+  response, counted apart, and the next step's first read held until the
+  last write response of the step before. `step_done` does not wait for
+  writes.
+- Two resets: `rst_n` for the engine and `axi_rst_n` for the AXI4 port and
+  its memory. A reset of the engine alone finishes every transfer that has
+  started and discards stale responses, and a reset of the port drops the
+  updates in flight and counts them.
+- ENABLE, LEARN, CLEAR and STEP controls, table windows onto the plastic
+  table and both traces, sticky errors with a counter each, event counters
+  and the length of the last step.
+
+The specification is in `doc/plast_interface.rst` (Phoebe-SNN plasticity
+engine: interface), the microarchitecture in `doc/plast_design.rst` and the
+testbench and suites in `doc/plast_verification.rst`. The C register header
+is `include/pb_plast_regs.h`. The step sequence and the writer's transfers
+across both resets are model-checked in Murphi (`make model`, Phoebe-SNN:
+protocol models, section 4).
+
+### Results
+
+The measured figures are listed below with the make target that measured
+them, on the fixed seed of each suite in the simulator of record. The
+targets are the engine's design targets.
+
+| Figure | Target | Measured | Target measured by |
+|---|---|---|---|
+| Each tap, beats every cycle | one beat a cycle, ready from the second cycle after reset | 1.000 and 1.000 | `make test SUITE=plast_perf` |
+| Sweep, no writer backpressure | at least 0.95 plastic synapses a cycle | 0.999 | `make test SUITE=plast_perf` |
+| Trace pass, 4,096 + 2,048 traces (STEP_CYCLES with no plastic synapse) | at most 1,600 cycles | 521 | `make test SUITE=plast_perf` |
+| Step with 16,384 plastic synapses, M = 0 | at most 19,000 cycles | 16,914 | `make test SUITE=plast_perf` |
+| Step with 2,048 plastic synapses, M = 0 | at most 3,900 cycles | 2,578 | `make test SUITE=plast_perf` |
+| Updates, reads answered after 16 cycles, one beat a cycle on each channel | at least 0.9 a cycle | 0.940 | `make test SUITE=plast_perf` |
+| All 16,384 updates, first AR to last B | at most 20,000 cycles | 17,428 | `make test SUITE=plast_perf` |
+| Tile with the neuron engine, longest learning step, `step_req` to the last `step_done` | | 1,619 cycles | `make test SUITE=plast_tile` |
+| Tile, updates through the neuron engine's table port | | 0.245 a cycle | `make test SUITE=plast_tile` |
+| Worst setup slack, 400 MHz, slow corner, before layout | 0 ps or more | +49 ps | `make synth-plast` |
+| Worst setup path before layout | | eligibility retention multiply in the sweep (`u_sweep.decay_factor_q` to `u_sweep.decay_product_s3`), +49 ps | `make synth-plast` |
+| Setup slack after layout, synthesis's estimate (wires, clock tree, port buffers) | | +69 ps | `make synth-plast` |
+| Cells (of which registers), synthesis | | 84,776 (17,654) | `make synth-plast` |
+| Macros (8 plastic table, 6 trace) | 14 | 14 | `make synth-plast` |
+
+The tile figures are those of the system test, in which the neuron engine
+runs no events while the engine's writes of a step are in flight.
+
 ## Layout
 
 | Folder | Content |
 |---|---|
-| `rtl/` | RTL, file lists `pb_core.f` and `pb_mesh_router.f` (synthesis) and `chk/pb_chk.f` and `chk/pb_mesh_chk.f` (bound checkers) |
-| `dv/` | Reference models of both blocks, cocotb testbench, suites, mesh and two-tile testbenches (`dv/mesh`), coverage script |
+| `rtl/` | RTL, file lists `pb_core.f`, `pb_mesh_router.f` and `pb_plast.f` (synthesis) and `chk/pb_chk.f`, `chk/pb_mesh_chk.f` and `chk/pb_plast_chk.f` (bound checkers) |
+| `dv/` | Reference models of the three blocks, cocotb testbench, suites, mesh and two-tile testbenches (`dv/mesh`), the tile testbench with the plasticity engine (`dv/plast`), coverage script |
 | `doc/` | Specification, design, design review, verification plans, known issues |
-| `murphi/` | Protocol models of the step protocol, the ring bank pipeline and the mesh link and barrier |
+| `murphi/` | Protocol models of the step protocol, the ring bank pipeline, the mesh link and barrier, and the plasticity engine's step and writer |
 | `formal/` | SymbiYosys proofs at reduced size |
 | `mutants/` | Mutant draw and run scripts, the mutant table and the equivalence proofs of two mutants |
 | `syn/` | Timing constraints, layout settings, macro placement and the layout report script |
@@ -216,15 +298,15 @@ CI runs `bash .ci/run`, which installs the Python packages into a venv under
 | Target | Runs |
 |---|---|
 | `make ci` | lint, model self-tests, test, elab and mutants, beside coverage and formal in a second lane, with one closing count |
-| `make lint` | Verilator `-Wall` and slang on the synthesis and checker builds of both blocks, and Verible's format check on every SystemVerilog file |
-| `make selftest` | the self-tests of the reference models of both blocks and of the ring bank model |
+| `make lint` | Verilator `-Wall` and slang on the synthesis and checker builds of the three blocks, and Verible's format check on every SystemVerilog file |
+| `make selftest` | the self-tests of the reference models of the three blocks and of the ring bank model |
 | `make test` | every suite of `dv/suites` on the simulator of record (`SUITE=name` for one) |
 | `make elab` | synthesis read of each block: no latch, loop, undriven or multiply driven net |
 | `make mutants` | the mutants of the units listed in `MUTANT_UNITS` |
-| `make coverage` | every suite of both blocks on Verilator with line and branch coverage and the cover points, figures per block |
+| `make coverage` | every suite of the neuron engine and the router on Verilator with line and branch coverage and the cover points, figures per block |
 | `make formal` | the SymbiYosys proofs, side by side: the neuron engine's bank router, sequencer and accumulation path at reduced size, and the router's flit flow and marker order (bounded), arbitration bound, link credits, hold and barrier completion on a 2 by 2 mesh |
 | `make model` | the Murphi protocol models (outside CI) |
-| `make synth` | full-size synthesis of both blocks at 400 MHz, slow corner (`make synth-core`, `make synth-mesh` for one; outside CI) |
+| `make synth` | full-size synthesis of the three blocks at 400 MHz, slow corner (`make synth-core`, `make synth-mesh`, `make synth-plast` for one; outside CI) |
 | `make pnr` | synthesis, full-size layout of the neuron engine and then the mesh router at both corners, the layout report of each and its sign-off target, `make pnr-signoff` and `make pnr-signoff-mesh` (outside CI) |
 | `make pnr-signoff` | equivalence of the synthesized and routed netlists with the RTL, a random step run on the synthesized netlist and its reset from unknown values (outside CI) |
 | `make pnr-signoff-mesh` | the same checks on the mesh router, with its routed netlist from `build/pnr-mesh` or `PNR_MESH_NETLIST` (outside CI) |
