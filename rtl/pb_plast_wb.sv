@@ -516,7 +516,9 @@ module pb_plast_wb
   end
 
   assign wb_sweep_pop      = pop_q;
-  assign wb_regs_busy      = busy_q;
+  // The port's own counts are added straight in, because busy_q restarts
+  // from zero with an engine reset while stale transfers may still be out.
+  assign wb_regs_busy      = busy_q || port_wb_read_owned != '0 || port_wb_write_owned != '0;
   assign wb_regs_write_ok  = write_ok_q;
   assign wb_regs_write_err = write_err_q;
   assign wb_regs_read_err  = read_err_q;
