@@ -48,7 +48,7 @@ The parameters of ``pb_plast`` are given below.
      - 4
      - Width of the AXI4 ID signals
    * - ``AXI_ADDR_W``
-     - 3 to 32
+     - 18 to 32
      - 32
      - Width of ``m_axi_araddr`` and ``m_axi_awaddr``
    * - ``APB_ADDR_W``
@@ -933,8 +933,8 @@ first rises until its B handshake. The writer issues transfers under the
 rules below.
 
 - Reads are issued in queue order. At most 16 reads are outstanding.
-- An update is held from the rise of its read's ``arvalid`` until the rise of
-  its write's ``awvalid`` and ``wvalid``, or until it is dropped. At most 32
+- An update is held from the rise of its read's ``arvalid`` until the first
+  rise of its write's ``awvalid`` or ``wvalid``, or until it is dropped. At most 32
   updates are held, and a read is issued only while fewer are held. The
   engine therefore has room for the data of every read it has issued, and
   stops reading when write responses are held back.
