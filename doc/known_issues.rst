@@ -157,3 +157,72 @@ specification.
      - With a random initial state and the clock starting high, the neuron
        engine's checker ``a_not_ready_first_cycle`` can fire at time 0,
        before any reset edge. The system testbench starts the clock low.
+
+Plasticity engine
+=================
+
+The plasticity engine has every feature of its specification and passes its
+top-level suites and the tile system test. It is not yet part of a release.
+The steps not yet run, the weaknesses and the points its tests cannot reach
+are listed below, one line and a reason each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason or state
+   * - Line and branch coverage not measured
+     - The engine's suites run on the simulator of record only, except the
+       tile test, and ``make coverage`` does not yet count the engine's RTL.
+       Its cover points are reported by the suites.
+   * - No formal proofs
+     - The proofs that every row is swept once per step, that every queued
+       update gives one read and one write or is counted as dropped, that no
+       read of a step passes a write of the step before, and that no AXI4
+       valid falls before its handshake across either reset have not been
+       written. The protocol is model-checked in Murphi only (``make
+       model``).
+   * - Not laid out
+     - The engine is synthesized at full size (``make synth-plast``) but
+       has not been through layout, equivalence checking or a netlist run.
+   * - Tightest stage before layout
+     - The eligibility retention multiply in the sweep (16 by 13 bits) has
+       +49 ps before layout and +69 ps by synthesis's estimate of the
+       layout (``make synth-plast``). It may need a second stage after
+       layout.
+   * - Macro outputs not timed before layout
+     - The synthesis timing report holds no path that starts at a macro
+       output, so the paths from the plastic table and trace macros into
+       the next registers and, during CLEAR, back into the same macro are
+       first timed in layout.
+   * - Resets asserted at a clock edge
+     - Most signals between the engine and its AXI4 port cross between the
+       two reset domains without a synchronizer, so the specification
+       requires each reset to be asserted and released at a clock edge. A
+       reset edge between clock edges could corrupt one count of the port.
+   * - Learning step paced by the writer
+     - The update queue holds 32 updates, so once it fills the sweep, and
+       ``step_done`` with it, follow the writer. In a tile, updates through
+       the neuron engine's table port run at about 0.245 a cycle with no
+       event traffic (``make test SUITE=plast_tile``), so a step with many
+       updates holds the barrier for about four cycles an update. The same
+       wait holds a step while the port is in reset with a full queue.
+   * - Tile update rate under event traffic
+     - The tile test lets the neuron engine run a step's events only after
+       the engine's writes of the step are done, so the update rate with
+       the neuron engine's datapath busy is not measured.
+   * - EXOKAY responses
+     - The memory model returns OKAY, SLVERR and DECERR only, so EXOKAY,
+       which the specification takes as OKAY, is not tested.
+   * - Stray write responses
+     - The memory model sends a stray B beat only while no write is in
+       flight, because it holds AW and W behind a waiting B.
+   * - Sampled dumps of large tables
+     - The test with 16,384 plastic synapses dumps a sample of 1,088 rows
+       through the table window. Every row's new eligibility is still
+       checked through its weight write.
+   * - Flags in flops
+     - The fired flags (two banks of 4,096 axons and two of 2,048 neurons)
+       are 12,288 flops, each bank a variable of at most 4,096 bits, the
+       largest array kept out of a macro.
