@@ -170,6 +170,12 @@ The bins of ``mesh.router`` are listed below.
    * - ``contention_N`` to ``contention_L``
      - Several inputs waiting for the same output, for each output
 
+Every ``cover property`` of the router's checkers is counted as well. Line
+and branch coverage, both kinds of cover point and their figures are
+described in Phoebe-SNN: coverage, section Mesh spike router.
+
+Netlist checks
+==============
 
 After the router's layout, ``make pnr-signoff-mesh`` checks its synthesized
 and routed netlists against the RTL in three steps, as the neuron engine's
@@ -253,13 +259,7 @@ routed netlist laid out from that same netlist. The outcome is listed below.
 
 In ``gate_mesh_random`` the netlist ran forty steps in 2,603 cycles and
 delivered 1,008 events to its tile, all as the model predicted.
-=======
-Every ``cover property`` of the router's checkers is counted as well. Line
-and branch coverage, both kinds of cover point and their figures are
-described in Phoebe-SNN: coverage, section Mesh spike router.
 
-Netlist checks
-=======
 Proofs and mutants
 ==================
 
