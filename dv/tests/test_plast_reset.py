@@ -391,20 +391,21 @@ def check_beats_waited(env, marks, release, note):
 def stray_at_release(env, kinds):
     """Puts stray R and B beats on the port from the first cycle after a
     port reset. Called between the last edge in reset and the next."""
+    # Through the memory's own pin driver, so that it lowers the valids again
+    # once the beats are taken
     memory = env.memory
-    dut = env.dut
     if "r" in kinds:
         memory.r_current = ReadRecord(None, None, now_cycle() + 1, plm.RESP_OKAY, 0x0123456789ABCDEF, stray=True)
         memory.r_valid = 1
-        dut.m_axi_rdata.value = memory.r_current.data
-        dut.m_axi_rresp.value = plm.RESP_OKAY
-        dut.m_axi_rlast.value = 1
-        dut.m_axi_rvalid.value = 1
+        memory._set("rdata", memory.r_current.data)
+        memory._set("rresp", plm.RESP_OKAY)
+        memory._set("rlast", 1)
+        memory._set("rvalid", 1)
     if "b" in kinds:
         memory.b_current = WriteRecord(None, None, None, 0, 0, plm.RESP_OKAY, False, now_cycle() + 1, stray=True)
         memory.b_valid = 1
-        dut.m_axi_bresp.value = plm.RESP_OKAY
-        dut.m_axi_bvalid.value = 1
+        memory._set("bresp", plm.RESP_OKAY)
+        memory._set("bvalid", 1)
 
 
 async def first_cycle_step(env, note, enabled):
