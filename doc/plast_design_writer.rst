@@ -167,6 +167,10 @@ write that has started goes out whole with the data it was built with. Writes
 still in the ring are lost. The R and B beats of all that the port owns are
 stale from then on and are discarded as they arrive.
 
+The engine's busy flop restarts from zero, so the port's owned counts are
+also taken into ``wb_regs_busy`` without a flop. STATUS.WB_BUSY is then set
+from the first cycle after the reset while a stale transfer is outstanding.
+
 Port reset
 ----------
 
