@@ -177,7 +177,8 @@ The parts of the environment are listed below.
    * - Suite helpers
      - ``dv/tb/plast_checks.py``
      - Set-up, independent beat classification, slot checks after resets,
-       control cover points
+       control cover points, a write or beat in a chosen cycle, guarded
+       writes retried until taken, and the valid rises seen at the port
 
 Clock and resets
 ----------------
@@ -577,6 +578,11 @@ register and memory.
      - 5
      - yes
      - simulator of record
+   * - ``plast_protocol``
+     - ``test_plast_protocol.py``
+     - 13
+     - yes
+     - simulator of record
    * - ``plast_tile``
      - ``test_plast_tile.py``
      - 1
@@ -584,9 +590,9 @@ register and memory.
      - simulator of record, Verilator (``-Og``)
 
 Most control tests (``plast_modes``, ``plast_errors``, ``plast_reset``,
-``plast_regs``) reset the block, run CLEAR, place the window at a random base
-with SYN_ADDR 0x40000, and load their rows from a pool of 48 axons and 40
-neurons with random traces.
+``plast_regs``, ``plast_protocol``) reset the block, run CLEAR, place the
+window at a random base with SYN_ADDR 0x40000, and load their rows from a pool
+of 48 axons and 40 neurons with random traces.
 
 Random runs
 -----------
@@ -936,6 +942,11 @@ Performance
 
 The tests of ``plast_perf`` are described in section 7.
 
+Protocol cases
+--------------
+
+The tests of ``plast_protocol`` are described in section 8.
+
 Tile system test
 ================
 
@@ -1227,8 +1238,9 @@ Protocol model counterexamples
 
 The counterexamples of the plasticity engine's protocol model (Phoebe-SNN:
 protocol models, section 4.5) and the tests that cover them are listed
-below. The protocol model assigns L-1, L-5, L-7 and L-8 to ``plast_reset``,
-L-2, L-3 and L-4 to ``plast_modes`` and L-6 to ``plast_errors``.
+below. L-1, L-3, L-4, L-5 and L-6 each have a directed test in
+``plast_protocol``, which drives the stimulus of the case at the cycle the
+model gives. L-2, L-7 and L-8 are covered by tests of the other suites.
 
 .. list-table::
    :header-rows: 1
@@ -1238,43 +1250,57 @@ L-2, L-3 and L-4 to ``plast_modes`` and L-6 to ``plast_errors``.
      - Test
      - What the test covers
    * - L-1
-     - None
-     - The scoreboard and ``pb_plast_wb_chk`` check the first read after
-       every engine reset against pending writes, and
-       ``engine_reset_write_half_done`` holds AW or W across an engine
-       reset. Every reset test waits for the port to finish before the next
-       step, so no new read meets the pending write of the case.
+     - ``write_pending_across_engine_reset`` (``plast_protocol``)
+     - A write whose AWVALID and WVALID are up while AWREADY and WREADY are
+       held low, across an engine reset. AW and W are taken 200 cycles
+       after the reset and B is held 150 cycles more. Software sets the
+       block up again, retrying each guarded write until it is taken, and
+       runs a step that updates the same slot. Checks that every guarded
+       write is refused until the old B, that the held write lands whole
+       with its own data, that the new ARVALID rises after the old B, and
+       that the slot holds both updates.
    * - L-2
      - ``step_write_clears_both_banks`` (``plast_modes``)
      - A STEP write with a beat on both taps in every cycle, the access
        cycle included, and the steps after it checked with every trace. The
        write gives N a new value of the same parity, not the current value.
    * - L-3
-     - None
-     - No test takes a request in the cycle after a STEP write. In
-       ``clear_between_and_during_steps`` beats arrive in every cycle
-       across a CLEAR write, and the tap checker asserts the flag of every
-       recorded beat, but later beats on the same units can hide a lost
-       flag from the model comparison.
+     - ``request_after_step_write`` (``plast_protocol``)
+     - A STEP write with ``step_req`` raised in its setup phase, so the
+       request is taken in the cycle after the access phase, and one pre
+       beat tagged P in exactly that cycle. Checks the request cycle, the
+       beat recorded against the new N, CNT_PRE, and every row and trace
+       after the step.
    * - L-4
-     - ``enable_stale_flags`` (``plast_modes``)
-     - Flags of step 10, a step with ENABLE clear, then step 13, which
-       shares the bank of step 10 and is checked with every trace. The beat
-       in the access cycle of the CTRL write and the request in the next
-       cycle are not driven.
+     - ``disabled_step_clears_access_beat`` (``plast_protocol``),
+       ``enable_stale_flags`` (``plast_modes``)
+     - A CTRL write that clears ENABLE, with a pre beat tagged P in its
+       access cycle and the request taken in the next cycle, then ENABLE
+       set and two steps. Checks the beat recorded with the old ENABLE, the
+       disabled step, and the rows and traces of both later steps, every
+       trace after the second, which shares the beat's bank.
    * - L-5
-     - ``port_reset_mid_step`` (``plast_reset``), ``bus_reset_drops_in_flight``
-       (``plast_errors``), ``reset_random_traffic``
-     - Port resets of 2 to 40 cycles with updates queued and in flight,
-       checked for no slot read twice, the exact drop count and the slots.
-       No test pulses ``axi_rst_n`` for one cycle.
+     - ``port_reset_one_cycle`` (``plast_protocol``),
+       ``port_reset_mid_step`` (``plast_reset``),
+       ``bus_reset_drops_in_flight`` (``plast_errors``),
+       ``reset_random_traffic``
+     - ``axi_rst_n`` low for one edge in three rounds (reads outstanding,
+       ARVALID waiting, writes waiting on W). In each round at least 8
+       updates wait in the update queue, as shown by CNT_UPDATES read
+       beside the pulse. Checks the drop count, at most three updates
+       dropped without an AR handshake, every queued update served once,
+       no write after the pulse for a dropped update, no stray count, and
+       every slot. A slot whose read never returned must keep its old
+       value. The other tests hold the port reset for 2 to 600 cycles.
    * - L-6
-     - ``writes_outstanding_at_done`` (``plast_modes``)
-     - Write responses held, the next step on the same slots, no read
-       before the last B of the step before. No test in ``plast_errors``
-       adds the read error of the case. ``random_steps_joint_writes`` mixes
-       error responses with steps started while writes wait, checked by
-       the scoreboard's first-read rule.
+     - ``read_error_before_next_step`` (``plast_protocol``),
+       ``writes_outstanding_at_done`` (``plast_modes``)
+     - Two steps over the same two slots, with write responses held and the
+       first step's read of one slot answered with SLVERR. This runs once
+       with the error on the first update and once on the second. Checks
+       that the second step makes no read while B is held, that its first
+       ARVALID rises after the first step's last B, and that both slots
+       match the model.
    * - L-7
      - ``engine_reset_reads_outstanding`` (``plast_reset``)
      - Engine reset asserted at the edge after a cycle in which ARVALID
@@ -1287,16 +1313,11 @@ L-2, L-3 and L-4 to ``plast_modes`` and L-6 to ``plast_errors``.
      - Engine reset with 6 or more reads outstanding. Every R beat taken,
        CNT_ERR_STRAY and ERROR zero, the steps after it exact.
 
-The counterexamples without a full test are listed below.
-
-- L-1 has no test. No step queues an update while a write issued before an
-  engine reset is still pending.
-- L-3 has no test. No request is taken in the cycle after a STEP write's
-  access phase with a beat tagged P in that cycle.
-- L-4 is covered without the beat in the access cycle of the CTRL write.
-- L-5 is covered by pulses of two or more cycles, not one.
-- L-6 is covered in ``plast_modes`` without a read error, and no directed
-  test of it is in ``plast_errors``.
+Every counterexample now has a test that drives its stimulus. L-1 is not
+reached in the form the model gives, because an engine reset leaves
+PLASTIC_COUNT at zero and the window writes are refused while STATUS.WB_BUSY
+is set. No update can therefore be queued before the old write's B, and the
+test checks those refusals as well as the order at the port.
 
 Not verified
 ============
@@ -1317,13 +1338,13 @@ The following is not verified for this block.
   outstanding, so the stray beats in traffic are R beats between reads.
 - A write answered with an error that the memory stores anyway, since the
   memory model does not store such a write.
-- The bound of two updates between the queue and the read address channel
-  at a port reset. The tests allow up to four updates at the head of the
-  queue to be dropped, and check the drop count against the updates that
-  were neither finished nor served.
+- The bound on updates dropped without an AR handshake at a port reset,
+  outside ``port_reset_one_cycle``. That test allows three (one whose
+  ARVALID has risen and two behind it). The other port reset tests allow up
+  to four updates at the head of the queue to be dropped, and check the drop
+  count against the updates that were neither finished nor served.
 - The content of the tables kept across an engine reset in mid-step. After
   every such reset the tests run CLEAR and load the tables again.
 - In the tile, a list fetch of the neuron engine that meets an update of
   the same slot, error responses, resets after the start, and sharing of
   the table port by an arbiter.
-- The counterexamples listed at the end of section 8.

@@ -599,13 +599,14 @@ TILE_EN set unless stated otherwise.
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 14 30 25 25
+   :widths: 6 12 25 20 20 17
 
    * - #
      - Rule
      - Stimulus
      - Expected outcome
      - Observed in the model
+     - Test
    * - M-1
      - local sent flag set only at consumption, request still up
      - No spikes. All four tiles finish step 0. Keep RUN clear in router 3
@@ -865,7 +866,7 @@ reset with ENABLE and LEARN set and N = 0, and slot ``i`` holds weight 0.
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 14 30 25 25
+   :widths: 6 12 25 20 20 17
 
    * - #
      - Rule
@@ -882,6 +883,7 @@ reset with ENABLE and LEARN set and N = 0, and slot ``i`` holds weight 0.
        ends with both updates applied.
      - The new read leaves with the old write still waiting, and can return
        the weight from before the old update.
+     - ``write_pending_across_engine_reset``
    * - L-2
      - banks cleared in the access cycle
      - Write STEP with its current value, and offer a pre beat tagged P in
@@ -890,6 +892,7 @@ reset with ENABLE and LEARN set and N = 0, and slot ``i`` holds weight 0.
        activity for the axon.
      - The flag of the beat survives the clear and is read as activity of
        step P.
+     - ``step_write_clears_both_banks`` (``plast_modes``)
    * - L-3
      - flag set in the handshake cycle
      - Write STEP, raise ``step_req`` so that the request is taken in the
@@ -898,6 +901,7 @@ reset with ENABLE and LEARN set and N = 0, and slot ``i`` holds weight 0.
      - The beat is recorded, and the step's sweep and trace pass use it.
      - The clear of the STEP write removes the flag, and the step sees no
        activity.
+     - ``request_after_step_write``
    * - L-4
      - no clear on a step with ENABLE clear
      - Clear ENABLE with a CTRL write and offer a pre beat tagged P in its
@@ -907,6 +911,7 @@ reset with ENABLE and LEARN set and N = 0, and slot ``i`` holds weight 0.
        beat.
      - The flag outlives its step and is read two steps later as activity of
        that step.
+     - ``disabled_step_clears_access_beat``
    * - L-5
      - plain two-flop synchronizer
      - With an update waiting in the queue, pulse ``axi_rst_n`` for one
@@ -915,6 +920,7 @@ reset with ENABLE and LEARN set and N = 0, and slot ``i`` holds weight 0.
        dropped.
      - The engine issues the read after the port is back, then sees the
        reset and drops the update, and the R beat arrives for no update.
+     - ``port_reset_one_cycle``
    * - L-6
      - first read waits for earlier writes
      - A step queues updates of slots 0 and 1, and the next step the same.
@@ -924,23 +930,28 @@ reset with ENABLE and LEARN set and N = 0, and slot ``i`` holds weight 0.
        step.
      - The second step's read of slot 1 leaves while the first step's write
        of slot 1 is pending.
+     - ``read_error_before_next_step``
    * - L-7
      - valids on ``rst_n``
      - Hold ``arready`` low with ``arvalid`` high and reset ``rst_n`` alone.
      - ``arvalid`` stays high until its handshake, and its R is discarded
        without an error.
      - ``arvalid`` falls before its handshake.
+     - ``engine_reset_reads_outstanding`` (``plast_reset``)
    * - L-8
      - no stale counts
      - Reset ``rst_n`` alone with one read outstanding.
      - The R beat is taken and discarded without an error or a count.
      - The R beat reaches the engine, which waits for no read. With a new
        read issued it would be taken as that read's data.
+     - ``engine_reset_reads_outstanding``, ``first_cycle_after_engine_reset``
+       (``plast_reset``)
 
-Each case should run as a top-level test of the engine against the reference
-model, with an AXI4 protocol checker on the master port. L-1, L-5, L-7 and L-8
-belong to ``plast_reset``, L-2, L-3 and L-4 to ``plast_modes``, and L-6, with
-write responses held back and error responses, to ``plast_errors``.
+Each case runs as a top-level test of the engine against the reference
+model, with an AXI4 protocol checker on the master port. The last column
+names the test, which is in ``plast_protocol`` unless another suite is
+given. What each test checks is given in Phoebe-SNN plasticity engine:
+verification, section 8.
 
 Running the models
 ==================

@@ -4,6 +4,7 @@
 
 import copy
 
+import cocotb
 from cocotb.triggers import RisingEdge
 from cocotb_coverage.coverage import CoverPoint, coverage_db
 
@@ -336,6 +337,101 @@ class DoneWatch:
 
 
 # ============================================================================
+# Stimulus in a chosen cycle
+# ============================================================================
+def offer_at(tap, unit, tag, cycle):
+    """One beat on an idle tap, offered in the given cycle and no other."""
+
+    def beat(offered, step):
+        if offered != cycle:
+            return None
+        tap.generator = None
+        return unit, tag
+
+    tap.generator = beat
+
+
+async def write_holding_request(env, name, value, beats=()):
+    """A register write driven on the pins with step_req raised in its setup
+    phase. A write that holds requests then has the request taken in the
+    cycle after its access phase. beats holds (tap, unit, tag, offset), each
+    offered in the access cycle plus offset. Returns the access cycle."""
+    dut = env.dut
+    await RisingEdge(dut.clk)
+    access = now_cycle() + 2
+    for tap, unit, tag, offset in beats:
+        offer_at(tap, unit, tag, access + offset)
+    await apb_drive_setup(dut, True, regs.REGISTERS[name], value)
+    env.barrier.raise_request()
+    await RisingEdge(dut.clk)
+    waits, error, _ = await apb_finish(dut)
+    env.check(now_cycle() == access and waits == 0 and error == 0,
+              f"{name} write ended in cycle {now_cycle()} with {waits} wait states and PSLVERR {error}, "
+              f"access phase in cycle {access} expected")
+    access = now_cycle()
+    env.last_write_cycle = access
+    env.effects.append((access + 1, lambda: env.model.write_register(name, value)))
+    return access
+
+
+async def write_until_taken(env, name, value, limit=20000):
+    """A guarded register written again and again until the block takes it.
+    Returns the refused accesses and the one taken."""
+    offset = regs.REGISTERS[name]
+    refused = []
+    start = env.cycle
+    while True:
+        access = await env.apb.access(True, offset, value)
+        env.last_write_cycle = access.end_cycle
+        if access.error is None:
+            env.fail(f"{name} write: PSLVERR unknown")
+        if not access.error:
+            break
+        env.model.error("APB")
+        refused.append(access)
+        if env.cycle - start > limit:
+            raise AssertionError(f"{name} write refused for {limit} cycles")
+    env.effects.append((access.end_cycle + 1, lambda: env.model.write_register(name, value)))
+    await env.wait_cycles(1)
+    return refused, access
+
+
+# ============================================================================
+# Transfers seen at the pins
+# ============================================================================
+class ValidRises:
+    """Cycle and address of each rise of ARVALID and AWVALID for a new
+    transfer, and cycle of each rise of WVALID."""
+
+    CHANNELS = ("ar", "aw", "w")
+
+    def __init__(self, env):
+        self.dut = env.dut
+        self.rises = {channel: [] for channel in self.CHANNELS}
+        self.waiting = dict.fromkeys(self.CHANNELS, False)
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            cycle = now_cycle()
+            for channel in self.CHANNELS:
+                valid = level(getattr(dut, f"m_axi_{channel}valid")) == 1
+                ready = level(getattr(dut, f"m_axi_{channel}ready")) == 1
+                if valid and not self.waiting[channel]:
+                    address = level(dut.m_axi_araddr if channel == "ar" else dut.m_axi_awaddr)
+                    self.rises[channel].append((cycle, address if channel != "w" else None))
+                self.waiting[channel] = valid and not ready
+
+    def since(self, channel, cycle):
+        return [rise for rise in self.rises[channel] if rise[0] >= cycle]
+
+    def stop(self):
+        self.task.cancel()
+
+
+# ============================================================================
 # Slots after a reset
 # ============================================================================
 def old_slots(env, updates):
@@ -362,9 +458,10 @@ def check_cut_slots(env, updates, old, exact, note):
     return bad
 
 
-# The specification does not bound how many queued updates are on their way
-# to the AR channel when the port is reset, so this many at the head of the
-# queue may be dropped as well. The count of drops is still checked to the update.
+# At a port reset the specification's limit is two updates waiting between
+# the queue and the AR channel, behind a read whose ARVALID may have risen
+# without a handshake. Three updates can therefore go without a read, and the
+# allowance is kept at four. The count of drops is still checked to the update.
 PORT_RESET_SLACK = 4
 
 
