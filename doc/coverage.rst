@@ -28,6 +28,11 @@ its file list names. The blocks are listed below.
      - ``rtl/pb_mesh_router.f``
      - ``mesh_*``
 
+The plasticity engine (``rtl/pb_plast.f``) is not yet measured. Its suites
+are not built for coverage, each report says so in its first line, and the
+files that only its file list names are left out of the check that every RTL
+file belongs to a measured block.
+
 ``pb_fifo.sv`` and ``pb_ram_sp_2048x39.sv`` are in both lists and get a
 figure in each block. The system suites of the router also run the neuron
 engine, which they do not count for. A file of ``rtl/`` or ``rtl/common/``

@@ -46,6 +46,14 @@ BLOCKS = (
 )
 SUITE_GLOBS = tuple(pattern for block in BLOCKS for pattern in block.suites)
 
+# A block that is not yet measured, by its file list, with the reason that
+# every report prints. Files that only such a block names are left out of the
+# check that every RTL file belongs to a measured block.
+NOT_MEASURED = (
+    ("rtl/pb_plast.f", "the plasticity engine's coverage is not yet measured, "
+                       "and its suites run on the simulator of record only"),
+)
+
 
 # ============================================================================
 # Simulation runs
@@ -439,8 +447,13 @@ def main():
     measured = set()
     for block in BLOCKS:
         measured |= set(block_files(block, []))
+    left_out = set()
+    for filelist, reason in NOT_MEASURED:
+        names = block_files(Block(filelist, filelist, (), ""), [])
+        left_out |= set(names) - measured
+        print(f"not measured: {filelist}, {reason}")
     common_problems = [f"{name} is in no block's file list, so it is not measured"
-                       for name in rtl_files() if name not in measured]
+                       for name in rtl_files() if name not in measured | left_out]
     entries = []
     if args.exclusions.is_file():
         entries = read_exclusions(args.exclusions, measured, common_problems)
