@@ -29,7 +29,7 @@ its file list names. The blocks are listed below.
      - ``mesh_*``
 
 The plasticity engine (``rtl/pb_plast.f``) is not yet measured. Its suites
-are not built for coverage, each report says so in its first line, and the
+are not built for coverage, each report says so, and the
 files that only its file list names are left out of the check that every RTL
 file belongs to a measured block.
 
