@@ -160,7 +160,8 @@ selftest:
 # ============================================================================
 # A unit's mutants run here from the landing in which its own tests pass.
 MUTANT_UNITS ?= common ingress syn_fetch bank_router ring_bank neuron_lane spike_egress step_seq regs table_port \
-                mesh_inject mesh_input mesh_switch mesh_output mesh_eject mesh_barrier mesh_regs
+                mesh_inject mesh_input mesh_switch mesh_output mesh_eject mesh_barrier mesh_regs \
+                plast_tap plast_seq plast_trace plast_sweep plast_wb plast_regs
 
 .PHONY: mutants
 mutants:

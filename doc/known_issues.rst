@@ -226,3 +226,17 @@ are listed below, one line and a reason each.
      - The fired flags (two banks of 4,096 axons and two of 2,048 neurons)
        are 12,288 flops, each bank a variable of at most 4,096 bits, the
        largest array kept out of a macro.
+   * - Mutant m87 waived
+     - The mutant runs the register file's read-data loop once past the
+       last counter. That pass selects a counter that does not exist, which
+       reads as zero in two-state simulation and is undefined in four-state
+       simulation and in synthesis. Every suite of the engine runs two-state
+       from a random start, so no test can see the fault, and the undefined
+       value rules out an equivalence proof. It is waived in the mutant
+       table.
+   * - Mutants m74 and m75 proved outside eqy
+     - Both faults are equivalent only through an invariant that links the
+       register file, the sequencer and the sweep, which eqy loses at its
+       cut points. They are proved with SymbiYosys on the mutant instead
+       (``make mutants-equiv``), with the taps, the trace unit and the
+       writer cut.

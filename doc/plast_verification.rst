@@ -1319,6 +1319,131 @@ PLASTIC_COUNT at zero and the window writes are refused while STATUS.WB_BUSY
 is set. No update can therefore be queued before the old write's B, and the
 test checks those refusals as well as the order at the port.
 
+Mutants
+=======
+
+Rows m63 to m92 of the mutant table ``mutants/mutants.tsv`` hold the
+engine's 30 one-line faults, 15 in control lines and 15 in data lines.
+``make mutants`` applies each fault to its own copy of the repository and
+runs the test named in its row, and the fault counts as caught only when
+that test fails. A failed assertion of a bound checker and the testbench's
+cycle limit both fail a test, while a build error or the suite's time-out
+does not. Each row names the test of its unit's suite that catches the fault
+in the shortest run, found by running the suite's tests against the fault
+one at a time, shortest first.
+
+The outcome for each unit is listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 16 10 22 20
+
+   * - Unit
+     - Suite
+     - Rows
+     - Caught
+     - Proved equivalent
+     - Waived
+   * - ``plast_tap``
+     - ``plast_modes``
+     - m63 to m67
+     - 5
+     - none
+     - none
+   * - ``plast_seq``
+     - ``plast_modes``
+     - m68 to m71
+     - 4
+     - none
+     - none
+   * - ``plast_trace``
+     - ``plast_corners``
+     - m72, m73
+     - 2
+     - none
+     - none
+   * - ``plast_sweep``
+     - ``plast_corners``
+     - m74 to m80
+     - 5
+     - m74, m75
+     - none
+   * - ``plast_wb``
+     - ``plast_reset``
+     - m81 to m86
+     - 4
+     - m84, m85
+     - none
+   * - ``plast_regs``
+     - ``plast_regs``
+     - m87 to m92
+     - 5
+     - none
+     - m87
+
+The 30 rows take about 7 minutes with three jobs, most of it in the whole
+``plast_reset`` suite, which the equivalent rows m84 and m85 run. Most faults
+of the taps and the sequencer stop the run through a bound checker within
+``writes_outstanding_at_done``. Mutant m77 counts the sweep's
+CLEAR address down, so that CLEAR zeroes only the first and the last word of
+each plastic table bank. No corner test read the table back after CLEAR, so
+``clear_rows_and_traces`` (section 4.3) was added to ``plast_corners``. It
+checks CLEAR against the model as the interface specification gives it
+(Phoebe-SNN plasticity engine: interface, section 8.4). Mutant m87 is waived
+for the reason given in Phoebe-SNN: known issues, section 3.
+
+The proofs of the four equivalent faults are listed below, with their run
+times in ``make mutants-equiv`` on two cores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 44 16
+
+   * - Mutant
+     - Design under proof
+     - Reason for equivalence
+     - Run time
+   * - m74, m75
+     - ``pb_plast`` with the fault, its taps, trace unit, writer and macros
+       cut, in SymbiYosys
+     - The sweep's busy signal is read only by the table window's issue,
+       where it meets the window request. A window access is refused while
+       a step runs and holds step requests in its setup and access phases,
+       so a window request never meets a row in the sweep pipeline and the
+       terms that the faults drop are zero whenever they could be seen.
+     - a few seconds each
+   * - m84
+     - ``pb_plast_wb`` with its port, in eqy
+     - The clamp gives WMAX for a floored sum above WMAX, and the mutant
+       also for a sum equal to WMAX, where the sum taken as a weight is WMAX
+       as well.
+     - about 1 min
+   * - m85
+     - ``pb_plast_wb`` with its port, in eqy
+     - A flight entry's skip flag is read only while the entry is done. The
+       read issue that sets the mutant's flag also clears the done flag, and
+       the returning read writes both.
+     - about 1 min
+
+Each proof is unbounded. For m84 and m85 eqy splits the RTL and the mutant
+at the signals whose names match and proves each part by induction. The
+done and skip flags of m85 differ on entries that are not done, so they are
+left unmatched, and the two parts that read them are proved by PDR. PDR
+starts from initial values, so both flag arrays start at zero, their reset
+value. eqy cannot prove m74 and m75, because it cuts every matched flop and
+the invariant they need links the register file, the sequencer and the
+sweep. They are proved with SymbiYosys on the mutant alone. An assertion
+bound into the sweep states that no window request meets a row in the sweep
+pipeline, with the busy terms taken from the flops rather than from the
+faulty signal, and PDR proves it from a reset in the first cycle with every
+other input free.
+
+``python3 mutants/equiv.py --control`` also runs each proof on a control,
+which must be refuted. For m74 and m75 the fault is kept and window accesses
+are no longer refused during a step. For m84 the clamp compares against one
+below WMAX. For m85 the fault is kept and the done flag is also set when the
+read is issued.
+
 Not verified
 ============
 
@@ -1330,8 +1455,6 @@ The following is not verified for this block.
   the four control cover points fail no test.
 - Formal proofs. None are written for this block.
 - Netlist simulation and equivalence of the synthesized or routed netlist.
-- Mutants. The mutant table holds rows for the engine's units, but
-  ``make mutants`` does not run them yet.
 - Parameters other than the defaults (``AXI_ID_W`` 4, ``AXI_ADDR_W`` 32).
 - Stray B beats during traffic. The memory model sends a stray B only while
   no write is open on AW, W or B, and a stray R only while no read is

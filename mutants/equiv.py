@@ -17,6 +17,15 @@ from run import ROOT, TABLE, apply
 WORK = ROOT / "build" / "mutants" / "equiv"
 CONFIGS = ROOT / "mutants"
 
+# Window accesses taken while a step runs, which the proof of m74 and m75
+# must then refute
+WINDOW_UNREFUSED = {
+    "file": "rtl/pb_plast_regs.sv",
+    "line": "283",
+    "old": "if (addr_window && engine_busy) setup_refused = 1'b1;",
+    "new": "if (addr_window && engine_busy) setup_refused = 1'b0;",
+}
+
 # Mutant, its proof, and a control: edits on the same path that the same
 # proof must refute, to show that it can see a difference there
 PROOFS = {
@@ -30,9 +39,21 @@ PROOFS = {
         "old": "assign nstate_tport_rdata = ram_rdata & StateMask;",
         "new": "assign nstate_tport_rdata = ram_rdata;",
     }]),
+    "74": ("m74.sby", [{}, WINDOW_UNREFUSED]),
+    "75": ("m74.sby", [{}, WINDOW_UNREFUSED]),
+    "84": ("m84.eqy", [{
+        "line": "404",
+        "old": "weight_new_s2 = floor_s2 > SUM_W'(regs_wb_rule.wmax) ? regs_wb_rule.wmax : WEIGHT_W'(floor_s2);",
+        "new": "weight_new_s2 = floor_s2 >= SUM_W'(regs_wb_rule.wmax) - 1 ? regs_wb_rule.wmax : WEIGHT_W'(floor_s2);",
+    }]),
+    "85": ("m85.eqy", [{}, {
+        "line": "325",
+        "old": "flight_done_q[alloc_index] <= 1'b0;",
+        "new": "flight_done_q[alloc_index] <= 1'b1;",
+    }]),
 }
 
-# eqy leaves one of these files in its run folder
+# eqy and SymbiYosys leave one of these files in their run folder
 OUTCOMES = ("PASS", "FAIL", "UNKNOWN", "TIMEOUT", "ERROR")
 
 
@@ -45,11 +66,13 @@ def run_proof(edits, config, label, jobs, timeout):
     if not all(apply(row, folder / "gate") for row in edits):
         return "GONE", "a line no longer holds the old text"
 
-    # eqy runs its parts through make, so a time-out ends the whole group
+    # eqy runs its parts through make, so a time-out ends the whole group.
+    # A proof that eqy cannot carry is an .sby file, run on the mutant alone.
+    tool = "sby" if config.endswith(".sby") else "eqy"
     start = time.monotonic()
-    with open(folder / "eqy.log", "w") as log:
+    with open(folder / f"{tool}.log", "w") as log:
         process = subprocess.Popen(
-            ["eqy", "-f", "-j", str(jobs), "-d", "run", str(CONFIGS / config)],
+            [tool, "-f", "-j", str(jobs), "-d", "run", str(CONFIGS / config)],
             cwd=folder, stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
             start_new_session=True)
         try:
@@ -64,11 +87,11 @@ def run_proof(edits, config, label, jobs, timeout):
     outcome = found[0] if len(found) == 1 else "ERROR"
     if outcome == "PASS" and process.returncode != 0:
         outcome = "ERROR"
-    return outcome, f"{seconds:.0f} s, log {folder.relative_to(ROOT)}/eqy.log"
+    return outcome, f"{seconds:.0f} s, log {folder.relative_to(ROOT)}/{tool}.log"
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Prove mutants equivalent to the RTL with eqy.")
+    parser = argparse.ArgumentParser(description="Prove mutants equivalent to the RTL with eqy or SymbiYosys.")
     parser.add_argument("--id", action="append", default=[], help="only this mutant")
     parser.add_argument("--control", action="store_true",
                         help="also run each proof on its control fault, which must be refuted")
@@ -79,8 +102,9 @@ def main():
     with open(TABLE, newline="") as handle:
         rows = {row["id"]: row for row in csv.DictReader(handle, delimiter="\t")}
 
-    if shutil.which("eqy") is None:
-        print("FAIL   eqy is not installed")
+    missing = [tool for tool in ("eqy", "sby") if shutil.which(tool) is None]
+    if missing:
+        print(f"FAIL   {' and '.join(missing)} not installed")
         print("mutants-equiv: 0 passed, 1 failed")
         return 1
 

@@ -273,6 +273,7 @@ targets are the engine's design targets.
 | Setup slack after layout, synthesis's estimate (wires, clock tree, port buffers) | | +69 ps | `make synth-plast` |
 | Cells (of which registers), synthesis | | 84,776 (17,654) | `make synth-plast` |
 | Macros (8 plastic table, 6 trace) | 14 | 14 | `make synth-plast` |
+| Mutants killed (of 30, at most two waived) | 28 | 25 killed, 4 proved equivalent, 1 waived | `make mutants`, `make mutants-equiv` |
 
 The tile figures are those of the system test, in which the neuron engine
 runs no events while the engine's writes of a step are in flight.
@@ -286,7 +287,7 @@ runs no events while the engine's writes of a step are in flight.
 | `doc/` | Specification, design, design review, verification plans, known issues |
 | `murphi/` | Protocol models of the step protocol, the ring bank pipeline, the mesh link and barrier, and the plasticity engine's step and writer |
 | `formal/` | SymbiYosys proofs at reduced size |
-| `mutants/` | Mutant draw and run scripts, the mutant table and the equivalence proofs of two mutants |
+| `mutants/` | Mutant draw and run scripts, the mutant table and the equivalence proofs of the mutants that no test kills |
 | `syn/` | Timing constraints, layout settings, macro placement and the layout report script |
 | `tools/` | Everything that names the simulator, synthesis, layout and equivalence tools; see `tools/README.rst` |
 
@@ -310,7 +311,7 @@ CI runs `bash .ci/run`, which installs the Python packages into a venv under
 | `make pnr` | synthesis, full-size layout of the neuron engine and then the mesh router at both corners, the layout report of each and its sign-off target, `make pnr-signoff` and `make pnr-signoff-mesh` (outside CI) |
 | `make pnr-signoff` | equivalence of the synthesized and routed netlists with the RTL, a random step run on the synthesized netlist and its reset from unknown values (outside CI) |
 | `make pnr-signoff-mesh` | the same checks on the mesh router, with its routed netlist from `build/pnr-mesh` or `PNR_MESH_NETLIST` (outside CI) |
-| `make mutants-equiv` | equivalence proofs of the two mutants that no test kills (outside CI) |
+| `make mutants-equiv` | equivalence proofs of the mutants that no test kills (outside CI) |
 
 Synthesis, layout and equivalence run on the team's tools, which
 `tools/README.rst` names with their versions.
