@@ -1323,7 +1323,9 @@ Mutants
 =======
 
 Rows m63 to m92 of the mutant table ``mutants/mutants.tsv`` hold the
-engine's 30 one-line faults, 15 in control lines and 15 in data lines.
+engine's 30 one-line faults, 15 in control lines and 15 in data lines. They
+are deliberate test bugs, applied only to copies of the repository to show
+that the tests catch them, and never part of the product.
 ``make mutants`` applies each fault to its own copy of the repository and
 runs the test named in its row, and the fault counts as caught only when
 that test fails. A failed assertion of a bound checker and the testbench's

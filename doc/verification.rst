@@ -588,7 +588,8 @@ Mutants
 =======
 
 The mutant table ``mutants/mutants.tsv`` holds 30 one-line faults of the RTL,
-each with the test that must catch it. ``make mutants`` applies every fault
+each with the test that must catch it. They are deliberate test bugs, applied
+only to copies of the repository and never part of the product. ``make mutants`` applies every fault
 to its own copy of the repository and runs its test in the simulator, and a
 fault counts only when that test fails. Two faults survive every test of
 their suite, and ``make mutants-equiv`` proves them equivalent to the RTL
