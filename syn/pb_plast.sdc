@@ -14,10 +14,10 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # ============================================================================
 # Port budget
 # ============================================================================
-# The neighbours (the tile's stream sources, the memory behind the AXI4
-# port, the barrier controller and the APB fabric) are assumed to use 70 % of
-# the cycle on their side of every port, so each port keeps 30 % of the
-# period for the wire and the logic outside the engine.
+# Every port gives 30 % of the period to the wire and the logic outside the
+# engine (the tile's stream sources, the memory behind the AXI4 port, the
+# barrier controller and the APB fabric), which leaves 70 % to the paths
+# inside.
 # The minimum delays stand for the shortest wire and clock-to-output of a
 # neighbouring flop at an input, and the shortest wire less the hold time of
 # a neighbouring flop at an output. Both are small and positive, so hold at
