@@ -165,6 +165,27 @@ foreach unit [lsort [array names unit_count]] {
 close $report
 
 # ============================================================================
+# Setup slack
+# ============================================================================
+# The netlist fails on a negative worst slack or on any failing endpoint, and
+# on a design with nothing timed.
+set timing_errors 0
+set worst_setup [worst_slack -max]
+if {$worst_setup >= 1e29} {
+  puts stderr "setup slack: no path is timed"
+  incr timing_errors
+} elseif {$worst_setup < 0} {
+  puts stderr [format "setup slack: worst %.1f is negative, see %s" $worst_setup $out/paths.rpt]
+  incr timing_errors
+}
+foreach unit [lsort [array names unit_failing]] {
+  if {$unit_failing($unit) > 0} {
+    puts stderr "setup slack: $unit_failing($unit) failing endpoints in $unit, see $out/units.rpt"
+    incr timing_errors
+  }
+}
+
+# ============================================================================
 # Flop arrays
 # ============================================================================
 # The memory limit stops only arrays that are read as memories. An array that
@@ -231,6 +252,6 @@ if {$array_errors > 0} {
 if {$macro_errors > 0} {
   puts stderr "macro check: $macro_errors counts differ, see $out/macros.rpt"
 }
-if {$array_errors > 0 || $macro_errors > 0} {
+if {$array_errors > 0 || $macro_errors > 0 || $timing_errors > 0} {
   exit 1
 }
