@@ -317,18 +317,23 @@ Handshake
 A request is acted on only while CTRL.ENABLE is set and no ring sweep is
 running. A step that has started completes even if ENABLE is cleared. If
 ``step_req`` falls before ``step_done`` has risen, or rises while
-``step_done`` is still high, ERROR.STEP_PROTOCOL is set. In the first case a step that has started still
-completes and ``step_done`` then stays high for one cycle, and a request that
-had not yet been acted on runs no step. In the
-second case the rising edge is ignored, and a ``step_req`` that is still high
-once ``step_done`` has fallen is taken as a new request.
+``step_done`` is still high, ERROR.STEP_PROTOCOL is set. In the first case a
+step that has started still completes and ``step_done`` is then high for
+exactly one cycle, whatever ``step_req`` does meanwhile, and a request that had
+not yet been acted on runs no step. A ``step_req`` that is high after that
+cycle is a new request, also when it was raised again before ``step_done``
+rose. In the second case the rising edge is ignored, and a ``step_req`` that is
+still high once ``step_done`` has fallen is taken as a new request.
 
 The barrier contract, which the system must meet, has two halves. Every event
 tagged N-1 has been offered at the ingress port before ``step_req`` for step N
 rises, and no event tagged N is offered before ``step_req`` for step N has
 risen at some tile of the chip. Events tagged N may therefore arrive before,
 during and after the step at this tile, but never ahead of an event tagged
-N-1. An event that breaks the contract can be dropped as late.
+N-1. An event tagged N-1 that is offered before ``step_req`` for step N rises
+is never late, even when the port accepts it after the request, because the
+drain waits for the events queued ahead of it. An event that breaks the
+contract can be dropped as late.
 
 Drain
 -----
@@ -534,8 +539,9 @@ be set by that edge, so every ready is low in the first cycle after reset and
 can be high from the second. A transfer offered in the first cycle after reset
 waits for its ready and then completes normally. An APB setup phase in the
 first cycle after reset is seen by the block, and its access phase completes
-in the second cycle. No output of the block is a function of ``rst_n`` other
-than through a flop.
+in the second cycle. ``step_req`` is first sampled in the first cycle after
+reset, so a request that falls in that cycle runs no step and sets no error.
+No output of the block is a function of ``rst_n`` other than through a flop.
 
 An APB access phase in the first cycle after reset belongs to a setup phase
 that the block did not see, because the setup phase fell in reset or because
@@ -543,7 +549,8 @@ the access was still waiting for PREADY when reset arrived. Such an access
 completes in the second cycle with PSLVERR high and PRDATA zero and has no
 effect.
 
-After reset the block zeroes the whole ring, which takes 128 cycles
+After reset the block zeroes the whole ring, including the charge held aside
+for step N+16, which takes 128 cycles
 (STATUS.SWEEP_BUSY). Events are accepted into the ingress queue during the
 sweep, but are processed only after it and while ENABLE is set. AXI4 accesses
 to the tables and neuron states proceed during the sweep, and ring reads wait
@@ -787,21 +794,30 @@ Control and status
 ENABLE lets queued events be processed and lets steps start. While it is
 clear, events are still accepted into the ingress queue until it is full. A
 step that has started completes, and queued events are processed while it
-runs, because its drain may depend on them.
+runs, because its drain may depend on them. Outside a step, clearing ENABLE
+stops the dispatch of events from the ingress queue, and the events already
+dispatched are still processed to the end. At most six of them have synapse
+entries still to be read (four in the descriptor queue and two lists in the
+synapse fetch).
 
 RING_CLEAR starts a ring sweep only if, after the write, ENABLE is clear, no
 step is in progress and no event or contribution is in flight. Otherwise it is
-ignored and ERROR.RING_CLEAR is set. COUNTER_CLEAR sets every counter to zero.
+ignored and ERROR.RING_CLEAR is set. A sweep zeroes every slot and the charge
+held aside for step N+16. COUNTER_CLEAR sets every counter to zero.
 
 STATUS.IDLE is set when no step is in progress, no sweep runs, no event or
 contribution is in flight and no spike beat is waiting. STEPPING is set from
 the cycle a request is acted on until ``step_done`` falls. PHASE is set while
-a neuron phase runs.
+a neuron phase runs. IDLE can follow its conditions by up to two cycles.
 
 The effect of a register write on STATUS, ERROR and the counters is visible
 to a read whose setup phase starts eight or more cycles after the write
-completes. The counters are 32 bits wide and wrap. Each counts every event, including
-several in one cycle. Error flags are sticky until cleared by writing one.
+completes. The counters are 32 bits wide and wrap. Each counts every event,
+including several in one cycle. Error flags are sticky until cleared by writing
+one. An error or count that arrives in the cycle of its clear is kept. Flags and
+counters take an event a few cycles after the port shows it, and CNT_RETIRED
+counts each contribution as it reaches the ring, so exact counts are taken with
+the block idle.
 
 A STEP write is taken only if no step is in progress and no event or
 contribution is in flight, where an event accepted in the cycle after the
@@ -820,7 +836,8 @@ Profile writes
 A profile is 45 bits wide and takes two writes. A write of PROFILE_LO[k] is
 held in a staging register shared by all profiles. A write of PROFILE_HI[k]
 commits the staging register and the written high bits to profile ``k`` as one
-update. A read returns the committed profile.
+update. The staging register keeps its value after a commit. A read returns
+the committed profile.
 
 Every neuron of a phase uses the same profile values. A commit that would
 fall inside a phase is held pending (STATUS.PROFILE_PENDING) until the phase

@@ -35,9 +35,6 @@ and a reason each. None of them is known to corrupt data or hang the block.
    * - Partial AXI4 writes
      - Writes that do not cover a whole memory word run at about three
        cycles per word through one read-merge-write machine.
-   * - ``step_req`` falling in the first cycle after reset
-     - Does not set ERROR.STEP_PROTOCOL, because the sequencer starts from a
-       cleared copy of ``step_req``.
    * - Clear slot read
      - The Clear's slot read is not forwarded. It relies on the drain rule,
        which is asserted in the ring bank checker and proved for the
