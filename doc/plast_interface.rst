@@ -1015,12 +1015,13 @@ are low in reset and can first be set by the first rising edge of ``clk`` at
 which ``rst_n`` is high, so they are low in the first cycle after reset. A
 beat offered in the first cycle after reset waits for its ready. A
 ``step_req`` that is high in the first cycle after reset is taken as a request
-in that cycle, with CTRL.ENABLE clear (section 4.2). An APB setup phase in the
-first cycle after reset is seen by the block, and its access phase completes
-in the second cycle. An APB access phase in the first cycle after reset whose
-setup phase fell in reset, or which was waiting for PREADY when reset came,
-completes in the second cycle with PSLVERR high and PRDATA zero and has no
-effect.
+in that cycle, with CTRL.ENABLE clear (section 4.2), unless an access that
+holds requests has its setup phase in that cycle (section 4.1). An APB setup
+phase in the first cycle after reset is seen by the block, and its access
+phase completes in the second cycle. An APB access phase in the first cycle
+after reset whose setup phase fell in reset, or which was waiting for PREADY
+when reset came, completes in the second cycle with PSLVERR high and PRDATA
+zero and has no effect.
 
 The AXI4 port keeps running through an engine reset, so the memory never sees
 a broken transfer:
