@@ -686,7 +686,7 @@ flight or a protocol error) is restarted as follows.
 4. Wait until STATUS.EMPTY is set in every router.
 5. Clear CTRL.FLUSH in every router.
 6. Write the same step to STEP in every router and in every tile's neuron
-   engine.
+   engine and plasticity engine.
 7. Set CTRL.RUN in every router.
 
 Each step must be finished in every router before the next step starts in
@@ -728,9 +728,12 @@ in its output register towards the reset router, holds that credit counter
 at 8 and keeps flits for it waiting, and empties its input buffer from the
 reset router (section 3.2). Flits in those places are lost, and so are
 markers, so the barrier of the mesh stops and must be restarted (section 7.6).
-The tile sees ``step_req`` fall, which the neuron engine handles as a protocol
-error if its step had not finished. ``rst_n`` must be held low for at least 4
-clock cycles.
+Until the recovery, the holds do not keep step order on the paths through the
+reset router. A marker dropped from an output register towards it still counts
+as sent, and an input that lost marker(S) does not hold, so step S + 1 flits
+can pass through it ahead of marker(S). The tile sees ``step_req`` fall, which
+the neuron engine handles as a protocol error if its step had not finished.
+``rst_n`` must be held low for at least 4 clock cycles.
 
 Registers
 =========
@@ -858,8 +861,10 @@ refused whole, with PSLVERR and no effect. RUN and BUSY are taken as they are
 before the write, so one write can change TILE_EN and set RUN.
 
 While TILE_EN is clear the router's S moves on with the mesh but the tile's
-N does not. Before TILE_EN is set again, software writes S, read from STEP,
-into the tile's STEP register, so that the tile's next step is the router's.
+N does not. Before TILE_EN is set again, software clears RUN, waits until
+STATUS.ARMED is set and STATUS.BUSY is clear, and writes S, read from STEP,
+into the STEP registers of the tile's neuron engine and plasticity engine, so
+that the tile's next step is the router's.
 
 STEP
 ----
@@ -1254,6 +1259,6 @@ rising edges at the pins of the routers.
      - at most 3 cycles
    * - Spike handshake to ``m_axis_evt_tvalid`` on the same tile, zero load
      - at most 10 cycles
-   * - Barrier on an idle 4 x 4 mesh, from the last ``step_done`` of step S
-       to the last ``step_req`` of step S+1
+   * - Barrier on an idle mesh, at every size from 1 by 1 to 8 by 8, from
+       the last ``step_done`` of step S to the last ``step_req`` of step S+1
      - at most ``4 * (MESH_X + MESH_Y) + 16`` cycles
