@@ -85,59 +85,63 @@ module pb_plast_trace
   // ==========================================================================
   // Declarations
   // ==========================================================================
-  logic                                             pass_active_q;
-  logic                                             pass_phase_q;
-  logic        [TRACE_WORD_W-1:0]                   pass_group_q;
-  logic                                             pass_read_s0;
-  logic                                             pass_valid_s1;
-  logic        [TRACE_WORD_W-1:0]                   pass_group_s1;
-  logic                                             pass_valid_s2;
-  logic        [TRACE_WORD_W-1:0]                   pass_group_s2;
-  trace_word_t [      Macros-1:0]                   pass_word_s2;
-  trace_word_t [      Macros-1:0]                   pass_next_s2;
-  logic                                             pass_valid_s3;
-  logic        [TRACE_WORD_W-1:0]                   pass_group_s3;
-  trace_word_t [      Macros-1:0]                   pass_word_s3;
-  logic                                             pass_done_q;
+  logic                                              pass_active_q;
+  logic                                              pass_phase_q;
+  logic        [ TRACE_WORD_W-1:0]                   pass_group_q;
+  logic                                              pass_read_s0;
+  logic                                              pass_valid_s1;
+  logic        [ TRACE_WORD_W-1:0]                   pass_group_s1;
+  logic                                              pass_valid_s2;
+  logic        [ TRACE_WORD_W-1:0]                   pass_group_s2;
+  trace_word_t [       Macros-1:0]                   pass_word_s2;
+  trace_word_t [       Macros-1:0]                   pass_next_s2;
+  logic                                              pass_valid_s3;
+  logic        [ TRACE_WORD_W-1:0]                   pass_group_s3;
+  trace_word_t [       Macros-1:0]                   pass_word_s3;
+  logic                                              pass_done_q;
+  logic        [TRACE_DECAY_W-1:0]                   pass_pre_decay_q;
+  logic        [      TRACE_W-1:0]                   pass_pre_increment_q;
+  logic        [TRACE_DECAY_W-1:0]                   pass_post_decay_q;
+  logic        [      TRACE_W-1:0]                   pass_post_increment_q;
 
-  logic                                             clear_active_q;
-  logic        [TRACE_WORD_W-1:0]                   clear_word_q;
-  logic                                             clear_done_q;
+  logic                                              clear_active_q;
+  logic        [ TRACE_WORD_W-1:0]                   clear_word_q;
+  logic                                              clear_done_q;
 
-  logic        [     XMacroW-1:0]                   lookup_x_macro;
-  logic        [TRACE_WORD_W-1:0]                   lookup_x_word;
-  logic        [     YMacroW-1:0]                   lookup_y_macro;
-  logic        [TRACE_WORD_W-1:0]                   lookup_y_word;
-  logic                                             lookup_valid_s1;
-  logic        [     XMacroW-1:0]                   lookup_x_macro_s1;
-  logic        [       ByteW-1:0]                   lookup_x_byte_s1;
-  logic        [     YMacroW-1:0]                   lookup_y_macro_s1;
-  logic        [       ByteW-1:0]                   lookup_y_byte_s1;
-  trace_word_t                                      lookup_x_data_s1;
-  trace_word_t                                      lookup_y_data_s1;
-  logic        [     TRACE_W-1:0]                   trace_sweep_x_q;
-  logic        [     TRACE_W-1:0]                   trace_sweep_y_q;
+  logic        [      XMacroW-1:0]                   lookup_x_macro;
+  logic        [ TRACE_WORD_W-1:0]                   lookup_x_word;
+  logic        [      YMacroW-1:0]                   lookup_y_macro;
+  logic        [ TRACE_WORD_W-1:0]                   lookup_y_word;
+  logic                                              lookup_valid_s1;
+  logic        [      XMacroW-1:0]                   lookup_x_macro_s1;
+  logic        [        ByteW-1:0]                   lookup_x_byte_s1;
+  logic        [      YMacroW-1:0]                   lookup_y_macro_s1;
+  logic        [        ByteW-1:0]                   lookup_y_byte_s1;
+  trace_word_t                                       lookup_x_data_s1;
+  trace_word_t                                       lookup_y_data_s1;
+  logic        [      TRACE_W-1:0]                   trace_sweep_x_q;
+  logic        [      TRACE_W-1:0]                   trace_sweep_y_q;
 
-  win_state_e                                       win_state_q;
-  logic        [     XMacroW-1:0]                   win_x_macro;
-  logic        [     YMacroW-1:0]                   win_y_macro;
-  logic                                             win_start;
-  logic                                             win_write;
-  logic        [      MacroW-1:0]                   win_macro;
-  logic        [TRACE_WORD_W-1:0]                   win_word;
-  logic        [       ByteW-1:0]                   win_byte;
-  trace_word_t                                      win_data_s1;
-  trace_word_t                                      win_merged_s1;
-  trace_word_t                                      win_word_q;
-  logic        [     TRACE_W-1:0]                   win_rdata_q;
+  win_state_e                                        win_state_q;
+  logic        [      XMacroW-1:0]                   win_x_macro;
+  logic        [      YMacroW-1:0]                   win_y_macro;
+  logic                                              win_start;
+  logic                                              win_write;
+  logic        [       MacroW-1:0]                   win_macro;
+  logic        [ TRACE_WORD_W-1:0]                   win_word;
+  logic        [        ByteW-1:0]                   win_byte;
+  trace_word_t                                       win_data_s1;
+  trace_word_t                                       win_merged_s1;
+  trace_word_t                                       win_word_q;
+  logic        [      TRACE_W-1:0]                   win_rdata_q;
 
-  logic        [      Macros-1:0]                   macro_ce;
-  logic        [      Macros-1:0]                   macro_we;
-  logic        [      Macros-1:0][TRACE_WORD_W-1:0] macro_addr;
-  trace_word_t [      Macros-1:0]                   macro_wdata;
-  trace_word_t [      Macros-1:0]                   macro_rdata;
-  trace_word_t [    X_MACROS-1:0]                   x_rdata;
-  trace_word_t [    Y_MACROS-1:0]                   y_rdata;
+  logic        [       Macros-1:0]                   macro_ce;
+  logic        [       Macros-1:0]                   macro_we;
+  logic        [       Macros-1:0][TRACE_WORD_W-1:0] macro_addr;
+  trace_word_t [       Macros-1:0]                   macro_wdata;
+  trace_word_t [       Macros-1:0]                   macro_rdata;
+  trace_word_t [     X_MACROS-1:0]                   x_rdata;
+  trace_word_t [     Y_MACROS-1:0]                   y_rdata;
 
   // ==========================================================================
   // Trace pass control
@@ -162,6 +166,22 @@ module pb_plast_trace
         pass_group_q <= pass_group_q + 1'b1;
         if (pass_group_q == LastWord) pass_active_q <= 1'b0;
       end
+    end
+  end
+
+  // The pass keeps its own copy of the trace rule, so the decay multipliers
+  // start from local flops. Rule writes are refused while a step runs.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_pre_decay_q      <= '0;
+      pass_pre_increment_q  <= '0;
+      pass_post_decay_q     <= '0;
+      pass_post_increment_q <= '0;
+    end else if (seq_trace_pass_start) begin
+      pass_pre_decay_q      <= regs_trace_rule.dx;
+      pass_pre_increment_q  <= regs_trace_rule.xi;
+      pass_post_decay_q     <= regs_trace_rule.dy;
+      pass_post_increment_q <= regs_trace_rule.yi;
     end
   end
 
@@ -207,15 +227,15 @@ module pb_plast_trace
         if (m < X_MACROS) begin
           pass_next_s2[m][TRACE_W*b+:TRACE_W] = decay_trace(
             pass_word_s2[m][TRACE_W*b+:TRACE_W],
-            regs_trace_rule.dx,
-            regs_trace_rule.xi,
+            pass_pre_decay_q,
+            pass_pre_increment_q,
             tap_trace_pre_flags[TRACE_PER_WORD*m+b]
           );
         end else begin
           pass_next_s2[m][TRACE_W*b+:TRACE_W] = decay_trace(
             pass_word_s2[m][TRACE_W*b+:TRACE_W],
-            regs_trace_rule.dy,
-            regs_trace_rule.yi,
+            pass_post_decay_q,
+            pass_post_increment_q,
             tap_trace_post_flags[TRACE_PER_WORD*(m-X_MACROS)+b]
           );
         end
