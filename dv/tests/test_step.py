@@ -979,3 +979,50 @@ async def step_case_ring_clear_alignment(dut):
         await step_with_traffic(env)
     await env.check_all(neurons=range(8), ring_neurons=range(8))
     await env.finish()
+
+
+# ============================================================================
+# STEP writes over charge held aside for N+16
+# ============================================================================
+# Written step minus N, none a multiple of 16
+HELD_STEP_OFFSETS = (1, 7, 15, 17, 22, 31, 33, 40)
+
+
+@cocotb.test()
+async def step_write_held_charge(dut):
+    env = PbEnv(dut)
+    rng = env.random
+
+    # Profile 1 fires on any positive charge, so spikes show the held charge too
+    profiles = {p: TRANSPARENT for p in range(16)}
+    profiles[1] = Profile(0, 1, 0, 0)
+    await start_with_neurons(env, profiles, {n: (0, 0, rng.randint(0, 1)) for n in ALL})
+    space = SynapseSpace(rng, start=20000)
+    await env.load_lists({3: (space.take(64), random_entries(rng, 64, delays=(16,)))})
+    error_mask = env.regs.field("ERROR", "STEP_WRITE")
+
+    for offset in HELD_STEP_OFFSETS:
+        step = env.model.step
+        env.send_events([(3, step), (3, step)])
+        await env.wait_idle()
+
+        written = tag_offset(step, offset)
+        env.check(await env.write_step(written), f"event accepted beside the STEP write of {written:#06x}")
+        value = await env.read_reg("STEP")
+        error = await env.read_reg("ERROR")
+        env.check(
+            value == written and not error & error_mask,
+            f"STEP write of {written:#06x} at N {step:#06x} refused: STEP {value:#x}, ERROR {error:#x}",
+        )
+
+        for _ in range(2):
+            await step_with_traffic(env)
+            await env.check_all(neurons=ALL, ring_neurons=ALL)
+
+    # Sixteen more steps bring the moved charge through the neurons
+    for _ in range(16):
+        await step_with_traffic(env)
+        await env.check_all(neurons=ALL, ring_neurons=ALL)
+    fired = [step for step, spikes, _ in env.step_log if spikes]
+    env.log.info("steps with spikes: %s", [f"{step:#06x}" for step in fired])
+    await env.finish()
