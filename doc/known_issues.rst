@@ -184,10 +184,11 @@ are listed below, one line and a reason each.
      - The engine is synthesized at full size (``make synth-plast``) but
        has not been through layout, equivalence checking or a netlist run.
    * - Tightest stage before layout
-     - The eligibility retention multiply in the sweep (16 by 13 bits) has
-       +49 ps before layout and +69 ps by synthesis's estimate of the
-       layout (``make synth-plast``). It may need a second stage after
-       layout.
+     - The trace decay of the trace pass (24 multipliers of 8 by 8 bits) has
+       +134 ps before layout, and the engine +118 ps by synthesis's estimate
+       of the layout (``make synth-plast``). The eligibility retention
+       multiply in the sweep (16 by 13 bits) follows with +186 ps. Either
+       may need a second stage after layout.
    * - Macro outputs not timed before layout
      - The synthesis timing report holds no path that starts at a macro
        output, so the paths from the plastic table and trace macros into

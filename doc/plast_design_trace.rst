@@ -125,9 +125,10 @@ budget of 1,600 cycles for the whole step with no plastic rows.
 The multiply starts from a register and ends in one, because the macro
 clock-to-output time and the write setup time would not leave room for it in
 a cycle that also touches a macro. The rule fields ``DX``, ``XI``, ``DY`` and
-``YI`` are read directly from ``regs_trace_rule``. They must not change
-during a pass, which the register block ensures by refusing rule writes while
-a step runs.
+``YI`` are copied from ``regs_trace_rule`` into local flops on
+``seq_trace_pass_start``, so the multipliers start from flops in the unit.
+The copy equals the register for the whole pass, because the register block
+refuses rule writes while a step runs.
 
 CLEAR
 -----
@@ -175,14 +176,12 @@ leave the macros to it.
 Timing
 ------
 
-The latest path runs from ``regs_trace_rule`` through S2 into the S3
-register. It holds the fan-out of a decay bit to 24 multipliers, the 8 x 8
-multiply, the rounding add, the increment add and the clamp. Synthesis of the
-unit alone with the slow-corner cells, with 30 % of the period kept outside
-every port, meets 2.5 ns on this path with about 80 ps to spare. Inside the
-engine the rule comes from register flops, which leaves most of the port
-share as margin. The paths into the macro controls and out of the macro read
-data had more than 1 ns of slack in the same run.
+The latest path runs from the local copy of a decay field through S2 into
+the S3 register. It holds the fan-out of a decay bit to its multipliers, the
+8 x 8 multiply, the rounding add, the increment add and the clamp, and it is
+the worst path of the engine, with +134 ps before layout (``make
+synth-plast``). The paths into the macro pins have more than 1 ns of slack,
+and the paths from the macro read data are first timed in layout.
 
 Checker
 -------

@@ -268,10 +268,10 @@ targets are the engine's design targets.
 | All 16,384 updates, first AR to last B | at most 20,000 cycles | 17,428 | `make test SUITE=plast_perf` |
 | Tile with the neuron engine, longest learning step, `step_req` to the last `step_done` | | 1,619 cycles | `make test SUITE=plast_tile` |
 | Tile, updates through the neuron engine's table port | | 0.245 a cycle | `make test SUITE=plast_tile` |
-| Worst setup slack, 400 MHz, slow corner, before layout | 0 ps or more | +49 ps | `make synth-plast` |
-| Worst setup path before layout | | eligibility retention multiply in the sweep (`u_sweep.decay_factor_q` to `u_sweep.decay_product_s3`), +49 ps | `make synth-plast` |
-| Setup slack after layout, synthesis's estimate (wires, clock tree, port buffers) | | +69 ps | `make synth-plast` |
-| Cells (of which registers), synthesis | | 84,776 (17,654) | `make synth-plast` |
+| Worst setup slack, 400 MHz, slow corner, before layout | 0 ps or more | +134 ps | `make synth-plast` |
+| Worst setup path before layout | | trace decay in the trace pass (`u_trace.pass_post_decay_q` to `u_trace.pass_word_s3`), +134 ps | `make synth-plast` |
+| Setup slack after layout, synthesis's estimate (wires, clock tree, port buffers) | | +118 ps | `make synth-plast` |
+| Cells (of which registers), synthesis | | 84,700 (17,686) | `make synth-plast` |
 | Macros (8 plastic table, 6 trace) | 14 | 14 | `make synth-plast` |
 | Mutants killed (of 30, at most two waived) | 28 | 25 killed, 4 proved equivalent, 1 waived | `make mutants`, `make mutants-equiv` |
 
