@@ -307,7 +307,7 @@ CI runs `bash .ci/run`, which installs the Python packages into a venv under
 | `make coverage` | every suite of the neuron engine and the router on Verilator with line and branch coverage and the cover points, figures per block |
 | `make formal` | the SymbiYosys proofs, side by side: the neuron engine's bank router, sequencer and accumulation path at reduced size, and the router's flit flow and marker order (bounded), arbitration bound, link credits, hold and barrier completion on a 2 by 2 mesh |
 | `make model` | the Murphi protocol models (outside CI) |
-| `make synth` | full-size synthesis of the three blocks at 400 MHz, slow corner (`make synth-core`, `make synth-mesh`, `make synth-plast` for one; outside CI) |
+| `make synth` | full-size synthesis of the three blocks at 400 MHz, slow corner, failing on a negative worst setup slack or a failing endpoint (`make synth-core`, `make synth-mesh`, `make synth-plast` for one; outside CI) |
 | `make pnr` | synthesis, full-size layout of the neuron engine and then the mesh router at both corners, the layout report of each and its sign-off target, `make pnr-signoff` and `make pnr-signoff-mesh` (outside CI) |
 | `make pnr-signoff` | equivalence of the synthesized and routed netlists with the RTL, a random step run on the synthesized netlist and its reset from unknown values (outside CI) |
 | `make pnr-signoff-mesh` | the same checks on the mesh router, with its routed netlist from `build/pnr-mesh` or `PNR_MESH_NETLIST` (outside CI) |
