@@ -250,6 +250,7 @@ class LinkModel:
         self.enabled = not self.edge
         self.live_in_reset = False
         self.noise = False
+        self.credit_noise = False
         self.hold_probability = 0.0
         self.hold_longest = 8
         self.frozen = False
@@ -399,12 +400,15 @@ class LinkModel:
     def drive(self, cycle):
         """Values towards the router for cycle + 1: (valid, flit, credit, live)."""
         env = self.env
-        # An edge input ignores its valid, flit and live level, which carry
-        # noise here. Its credit input stays tied to zero as the mesh ties it.
+        # An edge port ignores its valid, flit, credit and live level, which
+        # carry noise here. The credit stays tied to zero, as the mesh ties
+        # it, unless credit_noise is set as well.
         if self.edge:
             if self.noise:
                 rng = self.rng
-                return rng.getrandbits(1), rng.getrandbits(mm.FLIT_WIDTH), 0, rng.getrandbits(1)
+                valid, flit, live = rng.getrandbits(1), rng.getrandbits(mm.FLIT_WIDTH), rng.getrandbits(1)
+                credit = rng.getrandbits(1) if self.credit_noise else 0
+                return valid, flit, credit, live
             return 0, 0, 0, 0
 
         # A neighbour out of reset sees the router live one cycle after its own

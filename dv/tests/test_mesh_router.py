@@ -759,6 +759,30 @@ async def mesh_stray_credit_not_live(dut):
 
 
 # ============================================================================
+# Noise on every input of the edge ports
+# ============================================================================
+@cocotb.test()
+async def mesh_edge_port_noise(dut):
+    """Random levels on the valid, flit, credit and live inputs of the edge
+    ports at each corner, while traffic and steps run. The edge ports must
+    change nothing the model predicts."""
+    env = MeshRouterEnv(dut, *CENTRE)
+    env.set_stalls(events=0.2, link_hold=0.2, link_gaps=0.1)
+    for link in env.links:
+        link.credit_noise = True
+    for x, y in CORNERS:
+        await random_position(env, x, y, steps=6)
+        edges = env.model.edges
+        status = await env.read_reg("STATUS")
+        seen = regs.status_field(status, regs.STATUS_SEEN_SHIFT)
+        sent = regs.status_field(status, regs.STATUS_SENT_SHIFT)
+        env.check(seen == 0 and sent == regs.port_bits(edges),
+                  f"({x}, {y}): SEEN reads {seen:#04x}, SENT {sent:#04x} between steps, expected 0, "
+                  f"{regs.port_bits(edges):#04x}")
+    env.finish()
+
+
+# ============================================================================
 # 1 by 4 and 4 by 1 meshes
 # ============================================================================
 async def line_positions(dut, mesh):
