@@ -3,6 +3,7 @@
 # ============================================================================
 
 import copy
+from collections import Counter
 
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
@@ -10,6 +11,12 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer
 import dv.model.pb_mesh_model as mm
 import dv.tb.mesh_regs as regs
 from dv.tb.mesh_grid_env import APB_ADDR_W, TILE_PHASE, MeshGridEnv, TrafficPlan, source_axon
+
+FLIT_MASK = (1 << mm.FLIT_WIDTH) - 1
+
+# Outcomes of a neighbour reset in the marker wave
+LOST_AT_OUTPUT = "marker(S) lost from the output towards the north"
+LOST_AT_INPUT = "marker(S) lost from the north input"
 
 # Outputs of a router that are low in reset and in the first cycle after it
 QUIET_OUTPUTS = ("spk_tready", "evt_tvalid", "step_req", "link_tx_valid", "link_rx_credit", "link_live_out",
@@ -470,4 +477,177 @@ async def reset_in_tile_step_recovery(dut):
     # 7: RUN set by the run that follows
     await clean_run(env, plan, steps=6)
     watcher.kill()
+    env.finish()
+
+
+# ============================================================================
+# Neighbour reset in the marker wave
+# ============================================================================
+async def watch_links(env, links, log):
+    """Append (cycle, (tile, port), flit) for every flit sent on links."""
+    dut = env.dut
+    while True:
+        await RisingEdge(dut.clk)
+        valid = int(dut.link_tx_valid.value)
+        sent = [(tile, port) for tile, port in links if valid >> (tile * len(mm.LINKS) + port) & 1]
+        if sent:
+            flits = int(dut.link_tx_flit.value)
+            for tile, port in sent:
+                word = flits >> ((tile * len(mm.LINKS) + port) * mm.FLIT_WIDTH) & FLIT_MASK
+                log.append((env.cycle, (tile, port), mm.Flit.unpack(word)))
+
+
+async def step_done_rise(env, tile):
+    """Cycle in which step_done of tile is next seen high."""
+    while True:
+        await RisingEdge(env.dut.clk)
+        if int(env.dut.step_done.value) >> tile & 1:
+            return env.cycle
+
+
+def marker_cycle(log, link, step):
+    return next((cycle for cycle, where, flit in log if where == link and flit.marker and flit.step == step), None)
+
+
+def event_ahead_of_marker(log, link, step):
+    """Whether an event of step + 1 left on link before marker(step)."""
+    for _, where, flit in log:
+        if where == link and flit.step == step and flit.marker:
+            return False
+        if where == link and flit.step == (step + 1) & mm.STEP_MASK and not flit.marker:
+            return True
+    return False
+
+
+def check_events_clear_of(env, result, since, lost_tile):
+    """Every event of result whose X-first path keeps clear of lost_tile
+    arrived, exactly as often as the model says."""
+    env.collect()
+    for (source, destination), events in result.order.items():
+        if lost_tile in {tile for tile, _ in mm.path(source, destination, env.mesh_x)}:
+            continue
+        arrived = Counter((event.axon, event.tag) for event in env.events[destination][since[0][destination]:]
+                          if event.tag == result.step and event.source == source)
+        env.check(arrived == Counter(events), f"step {result.step:#x}: {sum(arrived.values())} events from tile "
+                                              f"{source} at tile {destination}, model {len(events)}")
+
+
+async def marker_wave_traffic(env, centre, north):
+    """Tables and two steps of spikes around the centre router.
+
+    In the first step the north tile floods the centre tile, so marker(S)
+    waits in the centre's north input behind events, while the centre's
+    own tile sends to itself for longer. In the second the north tile's row
+    neighbours send south through the north tile and the centre, and the
+    centre sends north. Two pairs of tiles clear of the north tile trade
+    events in the first step."""
+    x, y = env.xy(centre)
+    tile = env.tile_of
+    west, east = tile(x - 1, y + 1), tile(x + 1, y + 1)
+    south = tile(x, y - 1)
+    lanes = {
+        centre: [centre] * 24 + [north] * 6,
+        north: [centre] * 16,
+        west: [south] * 6,
+        east: [south] * 6,
+        tile(x - 1, y - 1): [tile(x + 1, y - 1)] * 4,
+        tile(x + 1, y): [tile(x - 1, y)] * 4,
+    }
+    for source, destinations in lanes.items():
+        neurons = {neuron: (neuron, 1) for neuron in range(len(destinations))}
+        records = {neuron: (1 << destination, source_axon(source, env.random))
+                   for neuron, destination in enumerate(destinations)}
+        await env.load_tables(source, neurons, records)
+    first = {source: list(range(4)) for source in (tile(x - 1, y - 1), tile(x + 1, y))}
+    first.update({centre: list(range(24)), north: list(range(16))})
+    second = {centre: list(range(24, 30)), west: list(range(6)), east: list(range(6))}
+    return [first, second]
+
+
+@cocotb.test()
+async def reset_north_in_marker_wave(dut):
+    """The north neighbour of the centre router reset for 4 cycles, swept
+    one cycle at a time across the marker wave of step S. Marker(S) is lost
+    either from the centre's output register towards the north, and the
+    barrier completes with events of S + 1 leaving north later, or from its
+    north input, and the barrier stops while events of S + 1 from beyond
+    the north tile pass through to the south. Both must occur. After each
+    reset no event is duplicated, every event clear of the north tile
+    arrives, and the recovery runs steps that match the model."""
+    env = MeshGridEnv(dut)
+    x, y = env.mesh_x // 2, env.mesh_y // 2
+    centre, north = env.tile_of(x, y), env.tile_of(x, y + 1)
+    step = env.random.randrange(0x100, 0xFF00)
+    up, down = (centre, mm.NORTH), (centre, mm.SOUTH)
+    arrival = (north, mm.SOUTH)
+    log = []
+    watcher = cocotb.start_soon(watch_links(env, (up, down, arrival), log))
+
+    # A clean run gives the cycles of the marker wave after step_done
+    await env.start(step=step)
+    spikes = await marker_wave_traffic(env, centre, north)
+    since = env.mark()
+    before = env.link_events()
+    rise = cocotb.start_soon(step_done_rise(env, centre))
+    run = await env.begin_steps(spikes)
+    done = await rise
+    results = await env.end_steps(run)
+    await check_run(env, results, since, before)
+    arrived, left = marker_cycle(log, arrival, step), marker_cycle(log, up, step)
+    if arrived is None or left is None:
+        raise AssertionError(f"marker({step:#x}) not seen on both sides of the north link in a clean run")
+    env.log.info("clean run: step_done of %#x at tile %d in cycle %d, marker(%#x) from the north in cycle %d, "
+                 "to the north in cycle %d", step, centre, done, step, arrived, left)
+
+    # Every offset starts from a mesh reset, so that the marker wave runs in
+    # the same cycles as in the clean run
+    cases = Counter()
+    for offset in range(arrived - done - 4, left - done + 4):
+        await env.start(step=step)
+        log.clear()
+        since = env.mark()
+        expected_model = copy.deepcopy(env.model)
+        rise = cocotb.start_soon(step_done_rise(env, centre))
+        await env.begin_steps(spikes)
+        expected = [expected_model.run_step(step_spikes) for step_spikes in spikes]
+        env.set_tiles([north], check=False)
+        await rise
+        await env.cycles(offset)
+        await env.reset_router(north, mm.MIN_RESET_CYCLES)
+        await env.wait_quiet()
+
+        # Which marker was lost, and what the specification says follows
+        centre_step = await env.read(centre, "STEP")
+        seen = regs.status_field(await env.status(centre), regs.STATUS_SEEN_SHIFT)
+        sunk = await env.read(north, "CNT_EVENTS_SUNK")
+        outcome = "no event ahead of marker(S)"
+        if event_ahead_of_marker(log, up, step):
+            outcome = LOST_AT_OUTPUT
+            expected_sunk = len(expected[1].order.get((centre, north), []))
+            env.check(centre_step == (step + 1) & mm.STEP_MASK,
+                      f"offset {offset}: marker({step:#x}) lost towards the north, centre STEP {centre_step:#x}")
+            env.check(sunk == expected_sunk, f"offset {offset}: {sunk} events sunk at the north tile after its "
+                                             f"reset, model {expected_sunk}")
+        elif marker_cycle(log, arrival, step) is not None and event_ahead_of_marker(log, down, step):
+            outcome = LOST_AT_INPUT
+            env.check(centre_step == step and not seen & 1 << mm.NORTH,
+                      f"offset {offset}: marker({step:#x}) lost from the north input, centre STEP {centre_step:#x} "
+                      f"SEEN {seen:#04x}")
+        cases[outcome] += 1
+        env.log.info("offset %d: %s, centre STEP %#x SEEN %#04x, %d events sunk at the north tile",
+                     offset, outcome, centre_step, seen, sunk)
+
+        await recover_all(env, env.random.randrange(1 << 16), [north])
+        env.check_events_partial(expected, since)
+        check_events_clear_of(env, expected[0], since, north)
+        since = env.mark()
+        before = env.link_events()
+        results = await env.run_steps(spikes)
+        await check_run(env, results, since, before)
+
+    for outcome, count in sorted(cases.items()):
+        env.log.info("%s at %d offsets", outcome, count)
+    for outcome in (LOST_AT_OUTPUT, LOST_AT_INPUT):
+        env.check(cases[outcome], f"{outcome} at no offset of the sweep")
+    watcher.cancel()
     env.finish()
