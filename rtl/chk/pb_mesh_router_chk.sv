@@ -86,7 +86,8 @@ module pb_mesh_router_chk
   // any step, so the order is not followed again until the next STEP write.
   // A STEP write with traffic still inside the router is not followed either.
   // Nor is it followed once a link brings a flit out of that order, because
-  // a neighbour at another step passes its flits through this router.
+  // a neighbour at another step passes its flits through this router. Edge
+  // inputs are ignored, whatever they carry.
   logic                                          order_on_q;
   logic              [NUM_LINKS-1:0][STEP_W-1:0] link_step_q;
   logic              [NUM_LINKS-1:0][STEP_W-1:0] rx_step_q;
@@ -101,7 +102,8 @@ module pb_mesh_router_chk
   assign port_beat = m_axis_evt_tdata;
 
   for (genvar l = 0; l < NUM_LINKS; l++) begin : g_rx_step
-    assign rx_out_of_step[l] = link_rx_valid[l] && link_rx_flit[l].step != rx_step_q[l];
+    assign rx_out_of_step[l] = link_rx_valid[l] && !link_edge[l]
+                             && link_rx_flit[l].step != rx_step_q[l];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -167,6 +169,7 @@ module pb_mesh_router_chk
   // ==========================================================================
   // Credits
   // ==========================================================================
+  // An edge output ignores its credit input, so only links are counted
   logic [NUM_LINKS-1:0]                   live_q;
   logic [NUM_LINKS-1:0][OutstandingW-1:0] outstanding_q;
 
@@ -177,7 +180,7 @@ module pb_mesh_router_chk
     end else begin
       live_q <= link_live_in;
       for (int unsigned l = 0; l < NUM_LINKS; l++) begin
-        if (!live_q[l]) begin
+        if (!live_q[l] || link_edge[l]) begin
           outstanding_q[l] <= '0;
         end else begin
           outstanding_q[l] <= outstanding_q[l] + OutstandingW'(link_tx_valid[l])
@@ -189,7 +192,7 @@ module pb_mesh_router_chk
 
   for (genvar l = 0; l < NUM_LINKS; l++) begin : g_credit
     a_outstanding_within_depth :
-    assert property (live_q[l] |-> $signed(
+    assert property (live_q[l] && !link_edge[l] |-> $signed(
         outstanding_q[l]
     ) >= 0 && $signed(
         outstanding_q[l]
@@ -427,7 +430,8 @@ module pb_mesh_router_chk
   assign marker_s = pb_mesh_router.barrier_step;
 
   for (genvar l = 0; l < NUM_LINKS; l++) begin : g_marker_rx
-    assign marker_rx_out[l] = link_rx_valid[l] && link_rx_flit[l].step != marker_rx_step_q[l];
+    assign marker_rx_out[l] = link_rx_valid[l] && !marker_edge[l]
+                            && link_rx_flit[l].step != marker_rx_step_q[l];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
