@@ -69,14 +69,24 @@ module pb_mesh_router_chk
       && link_live_out == '0 && !m_axis_evt_tvalid && !s_axis_spk_tready && !step_req);
 
   // ==========================================================================
-  // Edges
+  // Edges and live levels
   // ==========================================================================
   logic [NUM_LINKS-1:0] link_edge;
+  logic [NUM_LINKS-1:0] live_q;
+  logic [NUM_LINKS-1:0] live_drop;
 
   // Written west first, so bit l is link l
   assign link_edge = {
     tile_x == '0, tile_y == '0, 32'(tile_x) == MESH_X - 1, 32'(tile_y) == MESH_Y - 1
   };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) live_q <= '0;
+    else live_q <= link_live_in;
+  end
+
+  // Links whose registered level falls at the next clock
+  assign live_drop = live_q & ~link_live_in & ~link_edge;
 
   // ==========================================================================
   // Step order
@@ -86,8 +96,10 @@ module pb_mesh_router_chk
   // any step, so the order is not followed again until the next STEP write.
   // A STEP write with traffic still inside the router is not followed either.
   // Nor is it followed once a link brings a flit out of that order, because
-  // a neighbour at another step passes its flits through this router. Edge
-  // inputs are ignored, whatever they carry.
+  // a neighbour at another step passes its flits through this router, or
+  // once the registered live level of a neighbour falls, because the flits
+  // and markers in the output register towards it and in the input from it
+  // are lost. Edge inputs are ignored, whatever they carry.
   logic                                          order_on_q;
   logic              [NUM_LINKS-1:0][STEP_W-1:0] link_step_q;
   logic              [NUM_LINKS-1:0][STEP_W-1:0] rx_step_q;
@@ -110,8 +122,8 @@ module pb_mesh_router_chk
     if (!rst_n) begin
       order_on_q <= 1'b1;
     end else if (regs_barrier_step_write) begin
-      order_on_q <= router_regs_empty && !regs_ctrl_flush;
-    end else if (regs_ctrl_flush || rx_out_of_step != '0) begin
+      order_on_q <= router_regs_empty && !regs_ctrl_flush && live_drop == '0;
+    end else if (regs_ctrl_flush || rx_out_of_step != '0 || live_drop != '0) begin
       order_on_q <= 1'b0;
     end
   end
@@ -170,15 +182,12 @@ module pb_mesh_router_chk
   // Credits
   // ==========================================================================
   // An edge output ignores its credit input, so only links are counted
-  logic [NUM_LINKS-1:0]                   live_q;
   logic [NUM_LINKS-1:0][OutstandingW-1:0] outstanding_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      live_q        <= '0;
       outstanding_q <= '0;
     end else begin
-      live_q <= link_live_in;
       for (int unsigned l = 0; l < NUM_LINKS; l++) begin
         if (!live_q[l] || link_edge[l]) begin
           outstanding_q[l] <= '0;
