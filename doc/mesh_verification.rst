@@ -74,8 +74,10 @@ bundle, the input buffers and credit counters, one grant per output per
 cycle and pops only on the last copy, the hold (no grant to a holding input),
 one marker per output per barrier, the four-phase step handshake and ARMED,
 the APB rules and wait bounds, and at the top the marker order on every link
-output and the event port and the credit bound of every link. A failed
-assertion stops the run.
+output and the event port and the credit bound of every link that is not an
+edge. The order is no longer followed after FLUSH, a neighbour's live drop,
+a flit out of step from a link or a STEP write with traffic inside, until a
+STEP write is taken with the router empty. A failed assertion stops the run.
 
 Suites
 ======
@@ -97,7 +99,8 @@ in Verilator in ``make coverage``.
        no credit, a record list wrapping at the table end, table accesses
        in traffic, random runs over many steps with and without stalls,
        TILE_EN clear, the spike window, neighbours not live and reset in
-       mid-traffic, stray credits, the first cycle after reset on every port
+       mid-traffic, stray credits, random live, credit, valid and flit levels
+       on the edge ports, the first cycle after reset on every port
    * - ``mesh_line``, ``mesh_row``
      - The same positions and random runs on 1 by 4 and 4 by 1 meshes
    * - ``mesh_perf``
@@ -126,8 +129,11 @@ in Verilator in ``make coverage``.
        is set or its router is reset
    * - ``mesh_reset``
      - Each router reset alone at a corner, an edge and the centre in
-       mid-traffic and inside its tile's step, the recovery procedure, a
-       reset of the whole mesh, and the first cycle after reset
+       mid-traffic and inside its tile's step, a 4-cycle reset of the centre's
+       north neighbour swept one cycle at a time across the marker wave so
+       that marker(S) is lost both from the output towards it and from the
+       input from it, the recovery procedure, a reset of the whole mesh, and
+       the first cycle after reset
    * - ``mesh_system``, ``mesh_system4``
      - Two and four tiles of neuron engine and router, spikes crossing both
        ways over several steps and across the step wrap
