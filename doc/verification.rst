@@ -344,6 +344,13 @@ phase updates every neuron, and run the barrier model. They are listed below.
        the phase at every offset, then 16 steps that bring them through the
        neurons.
      - delay16_onto_cleared_slot
+   * - ``step_write_held_charge``
+     - Two events on a list of 64 delay-16 entries tagged N, so their charge
+       is held aside for N+16, then a taken STEP write of N + k with k of 1,
+       7, 15, 17, 22, 31, 33 and 40, each followed by two steps, and 16
+       steps at the end. Ring, membranes and counters are checked after
+       every step, and the held charge must land in slot (N + k) mod 16.
+     -
 
 Design review findings
 ----------------------

@@ -544,6 +544,19 @@ module pb_ring_bank_chk
     && read_word_q[Due] == ghost_word_q
     |-> ring_tport_rdata[ghost_lane_q*CHARGE_W+:CHARGE_W] == ghost_slot_q);
 
+  // A step change without the increment is a taken STEP write. The ring is
+  // not changed, and charge held aside moves with N to the new slot N mod 16.
+  // A write that keeps the slot is not seen here and needs no move.
+  logic [SLOT_W-1:0] step_last_q;
+  logic              step_written;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) step_last_q <= '0;
+    else step_last_q <= seq_bank_step;
+  end
+
+  assign step_written = !seq_bank_step_inc && (seq_bank_step != step_last_q);
+
   // Tracked contribution: member 0 of a pop while none is followed
   typedef enum logic [1:0] {
     TRACK_IDLE,
@@ -602,6 +615,7 @@ module pb_ring_bank_chk
       track_age_q   <= '0;
     end else begin
       track_age_q <= track_age_q + 1'b1;
+      if (track_staged && step_written) track_slot_q <= seq_bank_step;
     end
     if (track_take) track_move_age_q <= '0;
     else track_move_age_q <= track_move_age_q + 1'b1;
