@@ -116,9 +116,10 @@ below by the pair of units they join.
      - Marker request levels from flops, and a pulse in the cycle the
        marker is sent
    * - Barrier and inputs
-     - ``barrier_step``, ``input_barrier_seen``,
+     - ``barrier_step``, ``input_barrier_seen``, ``input_barrier_take``,
        ``barrier_input_release``
-     - S, the hold flag of each input, and the pulse that ends every hold
+     - S, the hold flag of each input, a pulse in the cycle an input takes
+       marker(S) from its head, and the pulse that ends every hold
    * - Barrier and injection
      - ``barrier_inject_open``, ``barrier_inject_marker_req``,
        ``inject_barrier_marker_pending``
@@ -276,17 +277,56 @@ flop that is high while ``step_req`` is high and the registered
 ``step_done`` is low. The marker request pulses when the request state sees
 ``step_done`` high, or at the start of a step with TILE_EN clear.
 
-The seen vector is the hold flags of the inputs ORed with the edge flags of
-the links. A marker request flop per output is set when every input that
-feeds the output has seen the marker and the output has not yet sent it. The
-request is cut in the cycle of the switch's sent pulse, so a marker is never
-sent twice. The sent flags of the links are kept as issued flags ORed with the
-edge flags, and the local sent flag is set by the ejection pulse of a marker
-whose step equals S, so a marker left in the queue by a STEP write is
-ignored. The AND of
-the five sent flags is the completion. It increments S, sets ARMED, clears
-the flags and releases every hold in the same cycle. A taken STEP write and
-FLUSH clear the flags too, and a STEP write also releases the holds.
+An input that is not holding takes marker(S) in its first cycle at the head,
+pulses ``input_barrier_take`` in that cycle and holds from the next. The seen
+vector is the hold flags and the take pulses of the inputs ORed with the edge
+flags of the links. A marker request flop per output is set when every input
+that feeds the output has seen the marker and the output has not yet sent it,
+so the request rises together with the last hold it waits for, and every input
+that feeds the output holds while the request is up. The request is cut in the
+cycle of the switch's sent pulse, so a marker is never sent twice. The sent
+flags of the links are kept as issued flags ORed with the edge flags, and the
+local sent flag is set by the ejection pulse of a marker whose step equals S,
+so a marker left in the queue by a STEP write is ignored. The AND of the five
+sent flags is the completion. It increments S, sets ARMED, clears the flags
+and releases every hold in the same cycle. A taken STEP write and FLUSH clear
+the flags too, and a STEP write also releases the holds.
+
+A marker crosses one router in four cycles at zero load, one more than an
+event. The request flop stands between the take and the switch because the
+request also holds events off the output, and a request decoded from the
+input heads would lengthen the grant path. The stages are given below,
+counting from the send at the previous router.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 25 65
+
+   * - Cycle
+     - Unit
+     - Work
+   * - 0
+     - Switch (sender)
+     - The request flop is high and the output is ready, so the marker slot
+       sends marker(S).
+   * - 1
+     - Output (sender)
+     - Output register drives ``link_tx_valid`` and ``link_tx_flit``.
+   * - 2
+     - Input
+     - Input register. The marker is written into the head register.
+   * - 3
+     - Input, barrier
+     - The input takes the marker and pulses ``input_barrier_take``. The
+       request flop of every output whose feeding inputs have now all seen
+       marker(S) is set.
+   * - 4
+     - Switch
+     - The marker is sent on each of these outputs that is ready, which is
+       cycle 0 of the next hop.
+
+On an idle mesh the barrier therefore takes ``4 * (MESH_X + MESH_Y) + 5``
+cycles from the last ``step_done`` to the last ``step_req``.
 
 The barrier length is counted from the cycle after the marker request and
 stored at completion, so it equals the completion cycle minus the request

@@ -20,6 +20,7 @@ module mesh_barrier_harness
     // Injection, inputs, switch and ejection
     input logic                 inject_barrier_marker_pending,
     input logic [NUM_PORTS-1:0] input_barrier_seen,
+    input logic [NUM_PORTS-1:0] input_barrier_take,
     input logic [NUM_LINKS-1:0] switch_edge,
     input logic [NUM_PORTS-1:0] switch_barrier_marker_sent,
     input logic                 eject_barrier_marker,
@@ -78,6 +79,7 @@ module mesh_barrier_harness
       .barrier_inject_marker_req     (barrier_inject_marker_req),
       .inject_barrier_marker_pending (inject_barrier_marker_pending),
       .input_barrier_seen            (input_barrier_seen),
+      .input_barrier_take            (input_barrier_take),
       .switch_edge                   (switch_edge),
       .barrier_switch_marker_req     (barrier_switch_marker_req),
       .switch_barrier_marker_sent    (switch_barrier_marker_sent),

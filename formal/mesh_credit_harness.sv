@@ -106,6 +106,7 @@ module mesh_credit_harness
   logic          [NUM_PORTS-1:0]                 input_switch_req;
   pb_mesh_flit_t                                 input_switch_flit;
   logic                                          input_barrier_seen;
+  logic                                          input_barrier_take;
   logic                                          input_regs_err_route;
   logic                                          input_regs_err_barrier_step;
   logic                                          input_regs_drop;
@@ -161,6 +162,7 @@ module mesh_credit_harness
       .barrier_step               (barrier_step),
       .barrier_input_release      (barrier_input_release),
       .input_barrier_seen         (input_barrier_seen),
+      .input_barrier_take         (input_barrier_take),
       .regs_ctrl_flush            (receiver_flush),
       .input_regs_err_route       (input_regs_err_route),
       .input_regs_err_barrier_step(input_regs_err_barrier_step),

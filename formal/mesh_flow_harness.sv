@@ -122,6 +122,7 @@ module mesh_flow_harness
   pb_mesh_flit_t [NUM_PORTS-1:0]                 input_switch_flit;
   logic          [NUM_PORTS-1:0][ NUM_PORTS-1:0] switch_input_gnt;
   logic          [NUM_PORTS-1:0]                 input_barrier_seen;
+  logic          [NUM_PORTS-1:0]                 input_barrier_take;
   logic          [NUM_PORTS-1:0]                 input_idle;
   logic          [NUM_PORTS-1:0]                 input_credit;
   logic          [NUM_PORTS-1:0]                 input_ready;
@@ -174,6 +175,7 @@ module mesh_flow_harness
         .barrier_step               (barrier_step),
         .barrier_input_release      (barrier_input_release),
         .input_barrier_seen         (input_barrier_seen[p]),
+        .input_barrier_take         (input_barrier_take[p]),
         .regs_ctrl_flush            (regs_ctrl_flush),
         .input_regs_err_route       (),
         .input_regs_err_barrier_step(),
@@ -275,6 +277,7 @@ module mesh_flow_harness
       .barrier_inject_marker_req     (barrier_inject_marker_req),
       .inject_barrier_marker_pending (1'b0),
       .input_barrier_seen            (input_barrier_seen),
+      .input_barrier_take            (input_barrier_take),
       .switch_edge                   (switch_edge),
       .barrier_switch_marker_req     (barrier_switch_marker_req),
       .switch_barrier_marker_sent    (switch_barrier_marker_sent),

@@ -144,6 +144,7 @@ module mesh_hold_harness
   // ==========================================================================
   pb_mesh_flit_t input_switch_flit;
   logic          input_barrier_seen;
+  logic          input_barrier_take;
   logic          input_regs_err_route;
   logic          input_regs_err_barrier_step;
   logic          input_regs_drop;
@@ -172,6 +173,7 @@ module mesh_hold_harness
       .barrier_step               (barrier_step),
       .barrier_input_release      (barrier_input_release),
       .input_barrier_seen         (input_barrier_seen),
+      .input_barrier_take         (input_barrier_take),
       .regs_ctrl_flush            (flush),
       .input_regs_err_route       (input_regs_err_route),
       .input_regs_err_barrier_step(input_regs_err_barrier_step),
@@ -240,6 +242,24 @@ module mesh_hold_harness
   // ==========================================================================
   // Hold properties
   // ==========================================================================
+  // Marker(S) taken in the last cycle, with no release or flush in it
+  logic taken_q;
+  logic hold_prev_q;
+
+  always_ff @(posedge clk) begin
+    taken_q     <= rst_n && input_barrier_take && !barrier_input_release && !flush;
+    hold_prev_q <= rst_n && hold;
+  end
+
+  a_take_sets_hold :
+  assert property (@(posedge clk) !rst_n || !taken_q || hold);
+
+  a_hold_rises_on_take :
+  assert property (@(posedge clk) !rst_n || !hold || hold_prev_q || taken_q);
+
+  a_take_not_holding :
+  assert property (@(posedge clk) !rst_n || !input_barrier_take || !input_barrier_seen);
+
   a_hold_offers_nothing :
   assert property (@(posedge clk) !rst_n || !hold || !input_switch_valid);
 

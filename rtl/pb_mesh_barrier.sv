@@ -42,6 +42,7 @@ module pb_mesh_barrier
 
     // Marker wave
     input  logic [NUM_PORTS-1:0] input_barrier_seen,
+    input  logic [NUM_PORTS-1:0] input_barrier_take,
     input  logic [NUM_LINKS-1:0] switch_edge,
     output logic [NUM_PORTS-1:0] barrier_switch_marker_req,
     input  logic [NUM_PORTS-1:0] switch_barrier_marker_sent,
@@ -198,8 +199,10 @@ module pb_mesh_barrier
   // ==========================================================================
   // Marker requests and sent flags
   // ==========================================================================
-  // Edge inputs have seen every marker and edge outputs have sent it
-  assign seen = input_barrier_seen | {1'b0, switch_edge};
+  // Edge inputs have seen every marker and edge outputs have sent it. A
+  // marker counts as seen in the cycle its input takes it, so the request
+  // flop rises together with the hold flag.
+  assign seen = input_barrier_seen | input_barrier_take | {1'b0, switch_edge};
   assign sent = {local_sent_q, issued_q[NUM_LINKS-1:0] | switch_edge};
 
   // Only a marker that the local output sent in this barrier counts. One

@@ -38,6 +38,7 @@ module pb_mesh_input
     input  logic [STEP_W-1:0] barrier_step,
     input  logic              barrier_input_release,
     output logic              input_barrier_seen,
+    output logic              input_barrier_take,
 
     // Registers
     input  logic regs_ctrl_flush,
@@ -339,6 +340,7 @@ module pb_mesh_input
   end
 
   assign input_barrier_seen = hold_q;
+  assign input_barrier_take = hold_set;
 
   // ==========================================================================
   // Counter pulses

@@ -106,6 +106,7 @@ module pb_mesh_router
   pb_mesh_flit_t [   NUM_PORTS-1:0]                 input_switch_flit;
   logic          [   NUM_PORTS-1:0][ NUM_PORTS-1:0] switch_input_gnt;
   logic          [   NUM_PORTS-1:0]                 input_barrier_seen;
+  logic          [   NUM_PORTS-1:0]                 input_barrier_take;
   logic          [   NUM_PORTS-1:0]                 input_regs_err_route;
   logic          [   NUM_PORTS-1:0]                 input_regs_err_barrier_step;
   logic          [   NUM_PORTS-1:0]                 input_regs_drop;
@@ -203,6 +204,7 @@ module pb_mesh_router
         .barrier_step               (barrier_step),
         .barrier_input_release      (barrier_input_release),
         .input_barrier_seen         (input_barrier_seen[link]),
+        .input_barrier_take         (input_barrier_take[link]),
         .regs_ctrl_flush            (regs_ctrl_flush),
         .input_regs_err_route       (input_regs_err_route[link]),
         .input_regs_err_barrier_step(input_regs_err_barrier_step[link]),
@@ -237,6 +239,7 @@ module pb_mesh_router
       .barrier_step               (barrier_step),
       .barrier_input_release      (barrier_input_release),
       .input_barrier_seen         (input_barrier_seen[PORT_LOCAL]),
+      .input_barrier_take         (input_barrier_take[PORT_LOCAL]),
       .regs_ctrl_flush            (regs_ctrl_flush),
       .input_regs_err_route       (input_regs_err_route[PORT_LOCAL]),
       .input_regs_err_barrier_step(input_regs_err_barrier_step[PORT_LOCAL]),
@@ -349,6 +352,7 @@ module pb_mesh_router
       .barrier_inject_marker_req     (barrier_inject_marker_req),
       .inject_barrier_marker_pending (inject_barrier_marker_pending),
       .input_barrier_seen            (input_barrier_seen),
+      .input_barrier_take            (input_barrier_take),
       .switch_edge                   (switch_edge),
       .barrier_switch_marker_req     (barrier_switch_marker_req),
       .switch_barrier_marker_sent    (switch_barrier_marker_sent),

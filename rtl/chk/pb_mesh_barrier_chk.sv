@@ -37,6 +37,7 @@ module pb_mesh_barrier_chk
     input logic inject_barrier_marker_pending,
 
     input logic [NUM_PORTS-1:0] input_barrier_seen,
+    input logic [NUM_PORTS-1:0] input_barrier_take,
     input logic [NUM_LINKS-1:0] switch_edge,
     input logic [NUM_PORTS-1:0] barrier_switch_marker_req,
     input logic [NUM_PORTS-1:0] switch_barrier_marker_sent,
@@ -203,12 +204,16 @@ module pb_mesh_barrier_chk
   // ==========================================================================
   // Per-output requests and sent flags
   // ==========================================================================
+  logic [NUM_PORTS-1:0] held;
   logic [NUM_PORTS-1:0] seen;
   logic [NUM_PORTS-1:0] edge_sent;
   logic [NUM_PORTS-1:0] sent_once_q;
+  logic                 flags_clear;
 
-  assign seen      = input_barrier_seen | {1'b0, switch_edge};
-  assign edge_sent = {1'b0, switch_edge};
+  assign held        = input_barrier_seen | {1'b0, switch_edge};
+  assign seen        = held | input_barrier_take;
+  assign edge_sent   = {1'b0, switch_edge};
+  assign flags_clear = barrier_regs_complete || regs_barrier_step_write || regs_ctrl_flush;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) sent_once_q <= '0;
@@ -219,6 +224,14 @@ module pb_mesh_barrier_chk
   for (genvar o = 0; o < NUM_PORTS; o++) begin : g_output
     a_request_after_feeders :
     assert property (barrier_switch_marker_req[o] |-> $past(&(seen | ~Feeders[o])));
+
+    // The request rises with the last hold, so every feeder holds while it is up
+    a_request_feeders_held :
+    assert property (barrier_switch_marker_req[o] |-> &(held | ~Feeders[o]));
+
+    a_request_in_one_cycle :
+    assert property (&(seen | ~Feeders[o]) && !barrier_regs_sent[o] && !sent_once_q[o]
+        && !switch_barrier_marker_sent[o] && !flags_clear |=> barrier_switch_marker_req[o]);
 
     a_no_request_when_sent :
     assert property (barrier_switch_marker_req[o] |-> !barrier_regs_sent[o] && !sent_once_q[o]);

@@ -33,6 +33,7 @@ module pb_mesh_input_chk
     input logic [NUM_PORTS-1:0] switch_input_gnt,
     input logic                 barrier_input_release,
     input logic                 input_barrier_seen,
+    input logic                 input_barrier_take,
     input logic                 regs_ctrl_flush,
     input logic                 input_regs_err_route,
     input logic                 input_regs_err_barrier_step,
@@ -226,6 +227,13 @@ module pb_mesh_input_chk
   // ==========================================================================
   a_hold_is_seen :
   assert property (input_barrier_seen == hold_q);
+
+  a_take_is_hold_set :
+  assert property (input_barrier_take == (marker_take && head_step_match));
+
+  a_take_sets_hold :
+  assert property (rst_n && input_barrier_take && !barrier_input_release && !regs_ctrl_flush
+                   |=> hold_q);
 
   a_no_grant_holding :
   assert property (hold_q |-> switch_input_gnt == '0);
