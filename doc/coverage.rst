@@ -91,8 +91,11 @@ with the count of all six checks passed and failed.
        was hit at least as often as its point requires, and every cover
        property of the block's checkers was reached
 
-The line and branch checks of a block also fail when one of its suites does
-not list Verilator, when one of its suites wrote no coverage data in the
+The suite ``mesh_grid8`` is not run on Verilator, and every report says so.
+It repeats the idle barrier test of ``mesh_grid4`` on an 8 by 8 mesh for its
+figure, and the Verilator build of 64 routers takes over six minutes. The line
+and branch checks of a block also fail when any other of its suites does not
+list Verilator, when one of its suites wrote no coverage data in the
 run, when one of its files with procedural code has no coverage point, and
 when an exclusion in its files holds no coverage point. A malformed
 exclusion and a file outside both lists fail the line and branch checks of

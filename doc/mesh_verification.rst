@@ -83,7 +83,7 @@ Suites
 ======
 
 The suites of the router are listed below. Each runs in ``make test``, and
-in Verilator in ``make coverage``.
+all but ``mesh_grid8`` in Verilator in ``make coverage``.
 
 .. list-table::
    :header-rows: 1
@@ -117,10 +117,12 @@ in Verilator in ``make coverage``.
        staging register, a table write meeting a lookup, APB wait states,
        every counter after a known run, STATUS through a barrier, and
        STATUS.EVT_WAITING and EMPTY with a beat waiting across TILE_EN
-   * - ``mesh_grid``, ``mesh_grid4``
+   * - ``mesh_grid``, ``mesh_grid4``, ``mesh_grid8``
      - Random and multicast traffic, hot destinations, a slow tile with a
        neighbour a step ahead, throughput across hops, and the idle barrier
-       length, on 3 by 3 and 4 by 4 meshes
+       length, on 3 by 3 and 4 by 4 meshes, and the idle barrier length on
+       the 8 by 8 mesh (simulator of record only, because the Verilator
+       build of 64 routers takes over six minutes)
    * - ``mesh_modes``
      - RUN cleared in a step and in a barrier, STOP, TILE_EN changes and
        refusals, an unused tile, FLUSH with recovery, one router at another

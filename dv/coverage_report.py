@@ -54,6 +54,13 @@ NOT_MEASURED = (
                        "and its suites run on the simulator of record only"),
 )
 
+# Suites of a measured block that do not run on Verilator, with the reason
+# that every report prints
+NOT_RUN = {
+    "mesh_grid8": "it repeats the idle barrier test of mesh_grid4 on an 8 by 8 mesh for its figure, "
+                  "and the Verilator build of 64 routers takes over six minutes",
+}
+
 
 # ============================================================================
 # Simulation runs
@@ -85,6 +92,8 @@ def suite_folders(block, started, problems):
             simulators = tomllib.load(handle).get("simulators", ["sim"])
         folder = RUN_DIR / path.stem / "verilator"
         data = folder / "coverage.dat"
+        if path.stem in NOT_RUN and "verilator" not in simulators:
+            continue
         if "verilator" not in simulators:
             problems.append(f"suite {path.stem} does not run on Verilator")
         elif not data.is_file() or data.stat().st_mtime < started:
@@ -452,6 +461,8 @@ def main():
         names = block_files(Block(filelist, filelist, (), ""), [])
         left_out |= set(names) - measured
         print(f"not measured: {filelist}, {reason}")
+    for suite, reason in NOT_RUN.items():
+        print(f"not run on Verilator: suite {suite}, because {reason}")
     common_problems = [f"{name} is in no block's file list, so it is not measured"
                        for name in rtl_files() if name not in measured | left_out]
     entries = []
