@@ -190,8 +190,9 @@ protocol, looking for faults in ordinary operation, at limits and at mode
 changes, and against the budgets. Rows R1 to R6 are those findings. The RTL
 was then read against the specification before the top-level suites were
 complete (rows R7 to R12), and row R13 was found by the mesh testbench.
-Rows R14 and R15 were open faults closed for the router's release, and row
-R16 was found by reading the RTL of the R15 fix.
+Rows R14 and R15 were open faults closed for the router's release, row
+R16 was found by reading the RTL of the R15 fix, and row R17 by measuring
+the barrier at the default mesh size after the release.
 Tests named below are in the suites of ``dv/suites``, and the protocol model
 is run by ``make model``.
 
@@ -373,6 +374,20 @@ is run by ``make model``.
        ``apb_step_write_marker_in_flight`` (fails on the earlier RTL);
        barrier checker ``a_local_sent_after_issue``; proof ``mesh_barrier``
        (fails on the earlier RTL)
+   * - R17
+     - On an idle 8 by 8 mesh a barrier takes 84 cycles against the bound of
+       80. A marker crosses a router in 5 cycles, against 4 a hop in the
+       bound, because the input's hold flag and the output's marker request
+       flop stand in series. The constant of the bound hides the extra
+       cycle on the 4 by 4 mesh that the suites measured.
+     - target missed
+     - An input pulses ``input_barrier_take`` in the cycle it takes
+       marker(S), and the barrier counts the pulse as seen, so the request
+       rises with the hold. The hop is 4 cycles and the idle barrier
+       ``4 * (MESH_X + MESH_Y) + 5`` cycles.
+     - ``mesh_grid8``: ``grid_barrier_idle`` (fails on the earlier RTL);
+       barrier checker ``a_request_in_one_cycle``,
+       ``a_request_feeders_held``; proof ``mesh_hold``
 
 Plasticity engine
 =================

@@ -291,25 +291,25 @@ was needed to meet them.
      - Measured
    * - Worst setup slack, WC
      - 0 ps or more
-     - +767.9 ps
+     - +768.3 ps
    * - Worst setup slack, BC
      - 0 ps or more
-     - +1,361.2 ps
+     - +1,328.7 ps
    * - Worst hold slack, WC
      - 0 ps or more
-     - +68.9 ps
+     - +72.6 ps
    * - Worst hold slack, BC
      - 0 ps or more
-     - +15.7 ps
+     - +14.1 ps
    * - Total negative slack, setup and hold, both corners
      - 0 ps
      - 0 ps
    * - Reset recovery paths, WC and BC
      - 0 ps or more
-     - +1,244.6 ps, +1,511.2 ps
+     - +940.2 ps, +1,374.1 ps
    * - Reset removal paths, WC and BC
      - 0 ps or more
-     - +122.6 ps, +61.8 ps
+     - +161.1 ps, +77.9 ps
    * - DRC violations of the detailed router
      - 0
      - 0
@@ -318,7 +318,7 @@ was needed to meet them.
      - 0
    * - Cells, without fill and tap cells (of which registers)
      -
-     - 30,331 (6,061)
+     - 30,986 (6,061)
    * - Macros
      - 5
      - 5
@@ -327,13 +327,13 @@ was needed to meet them.
      - 34,152 um2
    * - Utilization, cells and macros over the core
      -
-     - 62.0 %
+     - 62.2 %
    * - Cell density outside the macros
      -
-     - 24.5 %
+     - 25.0 %
 
-The layout adds 6,819 cells to the 23,512 of synthesis, most of them hold
-buffers. The whole flow takes 2 to 10.5 minutes of wall time on 3 cores of a
+The layout adds 7,548 cells to the 23,438 of synthesis, most of them hold
+buffers. The whole flow takes 1 to 10.5 minutes of wall time on 3 cores of a
 shared machine, and at most 0.8 GB.
 
 Limits

@@ -167,10 +167,11 @@ targets are the router's design targets.
 | One hop at zero load | at most 3 cycles | 3 | `make test SUITE=mesh_perf` |
 | Spike handshake to event valid on the same tile, zero load | at most 10 cycles | 7 | `make test SUITE=mesh_perf` |
 | Throughput across four hops of a 3 by 3 mesh | | 1.000 events per cycle | `make test SUITE=mesh_grid` |
-| Barrier on an idle 4 by 4 mesh, last `step_done` of S to last `step_req` of S + 1 | at most 48 cycles | 44 | `make test SUITE=mesh_grid4` |
-| Worst setup slack, 400 MHz, slow corner, before layout | 0 ps or more | +214 ps | `make synth-mesh` |
-| Worst setup path before layout | | switch region register through a link input's write into its store pointer (`u_switch.region_q` to `u_input.store_write_ptr_q`), +214 ps | `make synth-mesh` |
-| Cells (of which registers), synthesis | | 23,512 (6,061) | `make synth-mesh` |
+| Barrier on an idle 4 by 4 mesh, last `step_done` of S to last `step_req` of S + 1 | at most 48 cycles | 37 | `make test SUITE=mesh_grid4` |
+| Barrier on an idle 8 by 8 mesh, last `step_done` of S to last `step_req` of S + 1 | at most 80 cycles | 69 | `make test SUITE=mesh_grid8` |
+| Worst setup slack, 400 MHz, slow corner, before layout | 0 ps or more | +295 ps | `make synth-mesh` |
+| Worst setup path before layout | | switch region register through the allocation into a link output register (`u_switch.region_q` to `u_output.tx_flit_q`), +295 ps | `make synth-mesh` |
+| Cells (of which registers), synthesis | | 23,438 (6,061) | `make synth-mesh` |
 | Macros (1 neuron table, 4 record table) | 5 | 5 | `make synth-mesh` |
 | Line coverage of the router RTL | at least 90 % | 100.0 % (562 of 562) | `make coverage` |
 | Branch coverage of the router RTL | at least 90 % | 100.0 % (286 of 286) | `make coverage` |
@@ -188,15 +189,15 @@ figures are listed below.
 | Figure | Target | Measured | Target measured by |
 |---|---|---|---|
 | Worst setup slack, slow corner (WC) | 0 ps or more | +768 ps | `make pnr` |
-| Worst setup slack, fast corner (BC) | 0 ps or more | +1,361 ps | `make pnr` |
-| Worst hold slack, slow corner (WC) | 0 ps or more | +69 ps | `make pnr` |
-| Worst hold slack, fast corner (BC) | 0 ps or more | +16 ps | `make pnr` |
-| Reset recovery slack, WC and BC | 0 ps or more | +1,245 ps, +1,511 ps | `make pnr` |
-| Reset removal slack, WC and BC | 0 ps or more | +123 ps, +62 ps | `make pnr` |
+| Worst setup slack, fast corner (BC) | 0 ps or more | +1,329 ps | `make pnr` |
+| Worst hold slack, slow corner (WC) | 0 ps or more | +73 ps | `make pnr` |
+| Worst hold slack, fast corner (BC) | 0 ps or more | +14 ps | `make pnr` |
+| Reset recovery slack, WC and BC | 0 ps or more | +940 ps, +1,374 ps | `make pnr` |
+| Reset removal slack, WC and BC | 0 ps or more | +161 ps, +78 ps | `make pnr` |
 | DRC violations of the detailed router, unrouted nets | 0, 0 | 0, 0 | `make pnr` |
-| Cells (of which registers), after layout | | 30,331 (6,061) | `make pnr` |
+| Cells (of which registers), after layout | | 30,986 (6,061) | `make pnr` |
 | Macros | 5 | 5 | `make pnr` |
-| Core area, utilization with macros | | 34,152 um2, 62.0 % | `make pnr` |
+| Core area, utilization with macros | | 34,152 um2, 62.2 % | `make pnr` |
 
 ## Plasticity engine
 
