@@ -493,10 +493,10 @@ below. Seeds 2 and 3 were also run in the simulator with the same outcome.
      - 45 s
      - 47 s
    * - ``top_step``
-     - 17
-     - 17
-     - 191 s
-     - 158 s
+     - 19
+     - 19
+     - 152 s
+     - 166 s
    * - ``top_perf``
      - 7
      - 7
@@ -548,9 +548,8 @@ The measured figures of seed 1 are listed below. The ranges over seeds 1 to
      - 0.998
      - reported only
 
-The run times of ``top_step`` are those measured before the two ring read
-tests were added. With them, cocotb gave 137 s of test time in the simulator
-and 118 s in Verilator.
+The ``top_step`` row is the cocotb test time of a later run on seed 1 with
+``step_write_held_charge``, which takes 71 s of it in the simulator.
 
 The ring read latency measured by ``step_ring_read_latency`` (``make test
 SUITE=top_step``) is listed below, as cycles from the AR handshake to RVALID
