@@ -806,6 +806,11 @@ contents of every flit and the valid of the local input. The properties are list
    * - ``a_credits_bound``
      - On the link, the neighbour's credits, the input register, the buffer
        and the credit pulse never hold more than 8 credits.
+   * - ``a_take_sets_hold``, ``a_hold_rises_on_take``,
+       ``a_take_not_holding``
+     - The take pulse of marker(S) comes only from an input that is not
+       holding. Without a release or FLUSH in its cycle the input holds from
+       the next cycle, and a hold never starts without a take.
 
 A flit that the neighbour sends before the router has registered its live
 level is dropped with its credit, which the specification allows, so the
@@ -820,9 +825,9 @@ Barrier completion
 ------------------
 
 The harness drives ``pb_mesh_barrier`` alone. The tile, the registers and the
-seen flags of the inputs are free. The harness keeps, for the current barrier,
-the outputs whose marker the switch has sent and whether ejection has consumed
-marker(S). Both clear with the unit's flags, at completion, at a STEP write
+seen flags and take pulses of the inputs are free. The harness keeps, for the
+current barrier, the outputs whose marker the switch has sent and whether
+ejection has consumed marker(S). Both clear with the unit's flags, at completion, at a STEP write
 and under FLUSH. The assumptions are listed below.
 
 .. list-table::

@@ -241,6 +241,9 @@ module pb_mesh_input_chk
   a_holding_keeps_head :
   assert property (hold_q && !regs_ctrl_flush |-> !pop);
 
+  a_take_not_holding :
+  assert property (input_barrier_take |-> !input_barrier_seen);
+
   a_hold_sets_on_marker :
   assert property (rst_n && !hold_q ##1 hold_q |-> $past(marker_take && head_step_match));
 
