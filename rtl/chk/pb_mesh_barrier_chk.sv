@@ -275,8 +275,7 @@ module pb_mesh_barrier_chk
   assert property (barrier_input_release == (barrier_regs_complete || regs_barrier_step_write));
 
   a_flags_clear :
-  assert property (barrier_regs_complete || regs_barrier_step_write || regs_ctrl_flush
-      |=> barrier_regs_sent == edge_sent && barrier_switch_marker_req == '0);
+  assert property (flags_clear |=> barrier_regs_sent == edge_sent && barrier_switch_marker_req == '0);
 
   a_flush_keeps_step :
   assert property (regs_ctrl_flush && !regs_barrier_step_write && !barrier_regs_complete

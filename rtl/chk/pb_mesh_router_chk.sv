@@ -428,36 +428,25 @@ module pb_mesh_router_chk
   logic [NUM_PORTS-1:0]             marker_left_q;
   logic [NUM_PORTS-1:0][STEP_W-1:0] marker_step_q;
   logic [   STEP_W-1:0]             marker_s;
-  logic [NUM_LINKS-1:0]             marker_live_q;
-  logic [NUM_LINKS-1:0]             marker_edge;
-
-  // West first, so bit l is link l
-  assign marker_edge = {
-    tile_x == '0, tile_y == '0, 32'(tile_x) == MESH_X - 1, 32'(tile_y) == MESH_Y - 1
-  };
 
   assign marker_s = pb_mesh_router.barrier_step;
 
   for (genvar l = 0; l < NUM_LINKS; l++) begin : g_marker_rx
-    assign marker_rx_out[l] = link_rx_valid[l] && !marker_edge[l]
+    assign marker_rx_out[l] = link_rx_valid[l] && !link_edge[l]
                             && link_rx_flit[l].step != marker_rx_step_q[l];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       marker_order_q <= 1'b1;
-      marker_live_q <= '0;
       marker_rx_step_q <= '0;
       marker_left_q <= '0;
     end else if (regs_barrier_step_write) begin
-      marker_live_q <= link_live_in;
       marker_order_q <= router_regs_empty && !regs_ctrl_flush;
       marker_rx_step_q <= {NUM_LINKS{regs_barrier_step_wdata}};
       marker_left_q <= '0;
     end else begin
-      marker_live_q <= link_live_in;
-      if (regs_ctrl_flush || marker_rx_out != '0
-          || (marker_live_q & ~link_live_in & ~marker_edge) != '0) begin
+      if (regs_ctrl_flush || marker_rx_out != '0 || live_drop != '0) begin
         marker_order_q <= 1'b0;
       end
       for (int unsigned l = 0; l < NUM_LINKS; l++) begin
