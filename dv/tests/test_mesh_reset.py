@@ -434,6 +434,9 @@ async def reset_in_tile_step_recovery(dut):
         if env.cycle - start > 20000:
             raise AssertionError(f"tile {tile}: no step phase of 16 cycles or more")
         await RisingEdge(dut.clk)
+
+    # Steps that ended while the phase was sought are not the one under reset
+    done_cycles.clear()
     step_in_reset = int(handle.tile_step.value)
     steps_before = env.steps_done(tile)
     env.set_tiles([tile], check=False)
