@@ -146,6 +146,12 @@ specification.
        Its effect needs a barrier of 2^32 cycles, which no simulation
        reaches, and it is not equivalent, so it is waived in the mutant
        table.
+   * - Test failures in Verilator
+     - ``make coverage`` runs every suite of the neuron engine and the
+       router in Verilator but counts only coverage, and ``make test`` runs
+       the simulator of record alone, so a test that fails only in Verilator
+       fails no CI check. The coverage run prints such a failure in its
+       ``runs.log``.
    * - System test size
      - The two-tile system test runs on 2 by 1 and 2 by 2 meshes
        (``mesh_system``, ``mesh_system4``), each tile a neuron engine with
